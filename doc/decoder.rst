@@ -1,0 +1,151 @@
+Decoder algorithm
+=================
+
+Each candidate-size pair is decoded by one core with CRC-aided successive-cancellation list decoding on 4-bit indices. This document defines the decode exactly, so that a bit-exact model can be written from it. Everything here is integer arithmetic, and every tie has a rule. The block's ports, registers and the table image layout are in the interface specification, which also defines the index format, the quantizer and the f and g lookups. This document repeats only what the decode needs.
+
+Code parameters
+---------------
+
+The code follows 3GPP TS 38.212 (5.3.1, 5.3.1.1, 5.3.1.2, 5.4.1, 7.1 and 7.3) with ``n_max = 9``, ``I_IL = 1``, ``n_PC = 0`` and no coded-bit interleaving.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - DCI
+     - PBCH
+   * - payload length A'
+     - max(A, 12), A from 1 to 140
+     - 32
+   * - K
+     - A' + 24
+     - 56
+   * - E
+     - 108 x AL
+     - 864
+   * - CRC start value
+     - contribution of 24 leading ones
+     - 0
+   * - RNTI mask on CRC bits 8 to 23
+     - yes
+     - no
+
+N follows 38.212 5.3.1: ``n1 = ceil(log2 E) - 1`` when ``8E <= 9 x 2^(ceil(log2 E) - 1)`` and ``16K < 9E``, else ``ceil(log2 E)``; ``n2 = ceil(log2 K) + 3``; ``n = max(min(n1, n2, 9), 5)``. The rate-matching mode is repetition when ``E >= N``, puncturing when ``16K <= 7E``, and shortening otherwise. The frozen set, with the pre-freezing of 38.212 5.3.1.2 for punctured and shortened codes, and the interleaving pattern Pi of 38.212 5.3.1.1 come from the package ROM, whose tables are read from the installed py3gpp package.
+
+The info set, sorted in ascending index order, carries c'_0 to c'_{K-1}, where ``c'_k = c_{Pi(k)}``. An index ``j = Pi(k)`` below A' is payload bit a_j. An index ``j >= A'`` is CRC bit p_i with ``i = j - A'``.
+
+Recovered values and indices
+----------------------------
+
+The front end produces one 10-bit signed value per mother-code position (in the order after sub-block deinterleaving, called the d domain). Repeated positions are summed, punctured positions are 0, and shortened positions are +511. Each value is quantized to an index: a sign bit (1 means negative, favouring bit 1) and a magnitude class m, the number of thresholds T_1 to T_7 that |v| reaches (T_1 to T_3 in 3-bit mode). Both signs of magnitude 0 exist, and the hard decision of an index is its sign bit.
+
+In 3-bit mode every magnitude that the decoder produces or looks up is clamped to 3. That holds for f and g outputs and for the metric table.
+
+Tree and node classes
+---------------------
+
+Leaf i (0 to N-1) is bit u_i. A node at level λ covers 2^λ consecutive leaves starting at a multiple of 2^λ, and the root is at level n. The decoder walks the pruned tree that results from classifying nodes top-down from the root. At each node the first rule that applies gives its class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - rule (frozen pattern of the node's leaves, in order)
+   * - rate-0
+     - every leaf frozen, any size
+   * - leaf
+     - size 1 and the leaf is an info bit
+   * - rate-1
+     - size 2 to 32, every leaf an info bit
+   * - repetition
+     - size 2 to 32, only the last leaf an info bit
+   * - SPC
+     - size 4 to 32, only the first leaf frozen
+   * - generic
+     - anything else. The node is split into its two children, which are classified in turn
+
+The node schedule is the list of terminal nodes (every class but generic) in leaf order. Each entry has its class and level. An entry also has a checkpoint mark c (1, 2 or 3) when its leaf range [o, o + 2^λ) satisfies ``o < cN/4 <= o + 2^λ``. If an entry covers two checkpoints it carries the larger one.
+
+Indices along the tree
+----------------------
+
+The channel indices are the indices at level n. A child's indices are computed from its parent's, whose size is 2^s with s from 1 to 9, by the tables of stage s:
+
+* left child: ``α_left[i] = f_s(α[i], α[i + 2^(s-1)])``
+* right child: ``α_right[i] = g_s(α[i], α[i + 2^(s-1)], β_left[i])``
+
+Here ``f_s(a, b)`` has sign ``sign(a) XOR sign(b)`` and magnitude ``F_s[|a|][|b|]``. ``g_s(a, b, u)`` looks up ``G_s[agree][|a|][|b|]``, where ``agree = ((sign(a) XOR u) == sign(b))``, and its result has sign ``sign(b) XOR gs`` and magnitude gm, with gs and gm the sign and magnitude of the table entry. β_left is the partial-sum vector of the left child.
+
+Partial sums
+------------
+
+β of a terminal node is its decision in the code domain of that node. β of a generic node of size 2S is ``[β_left XOR β_right, β_right]``, each half of size S. The decoded bits u of a terminal node follow from ``u = β G``, where G is the Kronecker power of ``[[1, 0], [1, 1]]`` of the node's size.
+
+Path state and metrics
+----------------------
+
+The decoder keeps up to L paths (L = 2, 4 or 8 from the job), held in slots 0 to A-1 where A is the number of active paths. A decode starts with one active path in slot 0 with metric 0. Each path has a 16-bit unsigned path metric, its partial sums, its decoded bits, a 24-bit CRC accumulator, a fail flag and an 8-bit RNTI mask.
+
+A decision x on an index of sign sg and magnitude m costs ``pen(α, x) = M[m]`` when x differs from sg and 0 otherwise, where M is the set's metric table. A metric is at most 512 x 63 = 32,256, so 16 bits cannot overflow.
+
+Fork and sort
+-------------
+
+A fork step forms two candidates (p, 0) and (p, 1) from every active path p, each with its metric. The candidates are ordered by metric, ties by the smaller ``2p + b``. The first ``min(L, 2A)`` of them survive and take the slots 0, 1, 2 and so on in that order, so after every fork slot 0 holds the best metric. A survivor inherits all state of its parent path p and applies its own decision b.
+
+Node decisions
+--------------
+
+Each terminal node is decided on the indices α of the node, separately for each active path, in schedule order.
+
+Rate-0
+   No fork. ``PM += sum over i of pen(α[i], 0)``, and β is all zeros.
+
+Leaf
+   One fork step. Candidate b has ``x = b`` and metric ``PM + pen(α[0], b)``. β = u = x.
+
+Repetition
+   One fork step. Candidate b has every bit equal to b and metric ``PM + sum over i of pen(α[i], b)``. β is all b, and the only info bit (the last leaf) is b.
+
+Rate-1
+   The hard decisions ``h[i] = sign(α[i])`` are taken with no metric change. The path orders its positions by (magnitude, position), smallest first, giving o_0, o_1 and so on. Then come ``T = min(L - 1, Nv)`` fork steps. At step t, candidate 0 keeps the path, and candidate 1 flips bit o_t and adds ``M[|α[o_t]|]``. β is h with the flips applied. Children inherit their parent's order.
+
+SPC
+   The hard decisions h and the order o are formed as for rate-1. If the XOR of h is 1, bit o_0 is flipped and ``M[|α[o_0]|]`` is added, with no fork. Then come ``min(L, Nv) - 1`` fork steps t = 1, 2 and so on. At step t, candidate 1 flips bit o_t and toggles bit o_0. Its metric adds ``M[|α[o_t]|]``, and adds ``M[|α[o_0]|]`` when o_0 agrees with h before the toggle or subtracts it when o_0 disagrees. The parity of β stays even, so the frozen first leaf decodes as 0. Together with the parity step the node takes ``min(L, Nv)`` steps.
+
+A node's decoded bits are committed to each surviving path after its last fork step (or at once for rate-0).
+
+CRC and RNTI tracking
+---------------------
+
+For DCI the accumulator of a new decode is ``XOR over d = A' to A'+23 of col(d)``, the contribution of the 24 leading ones. For PBCH it is 0. Here ``col(d)`` is ``x^(24+d) mod g24C(x)`` with bit 23 holding the coefficient of x^23, which corresponds to CRC bit p_0, down to bit 0 for p_23. The ROM holds col(d) for d from 0 to 163. The RNTI mask of a DCI decode starts with its low R bits set, R being the job's RNTI count.
+
+The info bits of a node are applied in leaf order, after the node's decision:
+
+* Payload bit a_j with value 1 XORs ``col(A' - 1 - j)`` into the accumulator. A 0 changes nothing.
+* CRC bit p_i with value v and i < 8, or any CRC bit of PBCH, sets the fail flag when v differs from accumulator bit 23-i.
+* CRC bit p_i with i >= 8 in DCI clears RNTI r from the mask when v differs from ``acc[23-i] XOR rnti_r[23-i]``, with the RNTI's bit 15 as its most significant bit. The fail flag is set when the mask becomes empty.
+
+The interleaving pattern places every CRC bit after all payload bits it checks, so the accumulator is complete for the bits that matter when a CRC bit is decided. The fail flag is never cleared, and forks copy it.
+
+Early termination
+-----------------
+
+The decode ends at once with status early-terminated in two cases:
+
+* after a node's decisions, every active path has its fail flag set;
+* after the decisions of a node with checkpoint mark c, the smallest metric among the active paths is greater than the set's threshold C_c (0xFFFF never triggers, because a metric cannot reach it).
+
+An early-terminated result reports the smallest active metric, the RNTI index 0xF and a zero payload.
+
+Final selection
+---------------
+
+After the last node the result is the path with the smallest metric among the active paths whose fail flag is clear, ties going to the lower slot. Its status is OK, its RNTI index is the lowest set bit of its mask (0xF for PBCH), and its payload is a_0 to a_{A'-1} read from its decoded bits. If every active path has failed the status is CRC failure, and the reported path is the one with the smallest metric, ties to the lower slot, with RNTI index 0xF. The reported metric is that of the reported path.
+
+Payload bit a_j is bit j of the record's payload field. Bits from A' up are zero.
+
+Cycle count
+-----------
+
+The record's cycle count is the number of clock cycles from the cycle in which the decoder issues its first operation for the pair to the cycle in which it hands the result to the reorder buffer, saturating at 4,095. It is not part of the bit-exact result. Pairs that are not decoded (invalid, no table, skipped) report 0.

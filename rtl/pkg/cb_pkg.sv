@@ -1,0 +1,245 @@
+// Castlebar-SCL shared types
+
+package cb_pkg;
+
+  // Block-wide sizes
+  localparam int unsigned LlrBeatW = 128;
+  localparam int unsigned LlrsPerBeat = 16;
+  localparam int unsigned BeatsPerUnit = 7;
+  localparam int unsigned LlrsPerUnit = 108;
+  localparam int unsigned MaxSlotUnits = 144;
+  localparam int unsigned UnitW = 8;
+  localparam int unsigned FillTagW = 8;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueIdxW = 2;
+  localparam int unsigned MaxCands = 256;
+  localparam int unsigned CandIdxW = 8;
+  localparam int unsigned MaxPairs = 256;
+  localparam int unsigned PairIdxW = 8;
+  localparam int unsigned NumSizes = 4;
+  localparam int unsigned MaxRntis = 8;
+  localparam int unsigned RntiW = 16;
+  localparam int unsigned JobTagW = 16;
+  localparam int unsigned DeadlineW = 32;
+
+  // Table store
+  localparam int unsigned NumSets = 16;
+  localparam int unsigned SetIdxW = 4;
+  localparam int unsigned NumBanks = 20;
+  localparam int unsigned BankIdxW = 5;
+  localparam int unsigned ImageBeats = 64;
+  localparam int unsigned ImageRowW = 6;
+  localparam int unsigned TableCopyRows = 56;
+  localparam int unsigned NumBoundaries = 15;
+  localparam int unsigned BoundaryW = 12;
+  localparam int unsigned GenerationW = 16;
+  localparam int unsigned LoadSerialW = 8;
+  localparam int unsigned ThresholdW = 10;
+  localparam int unsigned NumThresholds = 7;
+  localparam int unsigned MetricEntryW = 6;
+  localparam int unsigned NumCheckpoints = 3;
+  localparam int unsigned FTableW = 192;
+  localparam int unsigned GTableW = 512;
+  localparam int unsigned StageBlockW = 768;
+
+  // Code and decoder
+  localparam int unsigned MaxN = 512;
+  localparam int unsigned LogMaxN = 9;
+  localparam int unsigned NumStages = 9;
+  localparam int unsigned MaxK = 164;
+  localparam int unsigned MaxA = 140;
+  localparam int unsigned MinA = 12;
+  localparam int unsigned CrcW = 24;
+  localparam int unsigned MaxE = 1728;
+  localparam int unsigned EW = 11;
+  localparam int unsigned KW = 8;
+  localparam int unsigned MaxL = 8;
+  localparam int unsigned PathIdxW = 3;
+  localparam int unsigned PeWidth = 32;
+  localparam int unsigned IndexW = 4;
+  localparam int unsigned MagW = 3;
+  localparam int unsigned RecW = 10;
+  localparam int unsigned MetricW = 16;
+  localparam int unsigned CyclesW = 12;
+  localparam int unsigned MaxNodes = 512;
+  localparam int unsigned NodeIdxW = 9;
+
+  // Host memory
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiDataW = 128;
+  localparam int unsigned RecordW = 256;
+  localparam int unsigned RecordBeats = 2;
+  localparam int unsigned MaxBurstRecords = 8;
+  localparam int unsigned RingIdxW = 16;
+
+  // Result status of one candidate-size pair
+  typedef enum logic [3:0] {
+    STATUS_OK         = 4'd0,
+    STATUS_CRC_FAIL   = 4'd1,
+    STATUS_EARLY_TERM = 4'd2,
+    STATUS_INVALID    = 4'd3,
+    STATUS_NO_TABLE   = 4'd4,
+    STATUS_ABORTED    = 4'd5,
+    STATUS_SKIPPED    = 4'd6
+  } status_e;
+
+  // List size code as written in the job header
+  typedef enum logic [1:0] {
+    LIST_NONE = 2'd0,
+    LIST_2    = 2'd1,
+    LIST_4    = 2'd2,
+    LIST_8    = 2'd3
+  } list_e;
+
+  typedef enum logic [1:0] {
+    RM_REPETITION = 2'd0,
+    RM_PUNCTURE   = 2'd1,
+    RM_SHORTEN    = 2'd2
+  } rm_mode_e;
+
+  // Node classes of the pruned decoding tree
+  typedef enum logic [2:0] {
+    NODE_RATE0 = 3'd0,
+    NODE_RATE1 = 3'd1,
+    NODE_REP   = 3'd2,
+    NODE_SPC   = 3'd3,
+    NODE_LEAF  = 3'd4
+  } node_class_e;
+
+  localparam logic [3:0] RntiIdxNone = 4'hf;
+
+  // Job staging words
+  typedef struct packed {
+    logic            valid;
+    logic            pbch;
+    logic [7:0]      a_len;
+  } size_entry_t;
+
+  typedef struct packed {
+    logic [3:0]      size_mask;
+    logic [4:0]      level;
+    logic [UnitW-1:0] first_unit;
+  } cand_entry_t;
+
+  // Table store snapshot taken at dispatch
+  typedef struct packed {
+    logic [GenerationW-1:0]                    generation;
+    logic [NumSets-1:0]                        set_valid;
+    logic [NumSets-1:0][BankIdxW-1:0]          set_bank;
+    logic [NumBoundaries-1:0][BoundaryW-1:0]   boundary;
+  } tbl_snapshot_t;
+
+  // Pair handed to a core, with everything it needs from its job
+  typedef struct packed {
+    logic [JobTagW-1:0]                        job_tag;
+    logic [PairIdxW-1:0]                       pair_num;
+    logic [CandIdxW-1:0]                       cand_idx;
+    logic [1:0]                                size_idx;
+    list_e                                     list_size;
+    logic                                      pbch;
+    logic [7:0]                                a_len;
+    logic [2:0]                                al_log2;
+    logic [UnitW-1:0]                          first_unit;
+    logic                                      slot;
+    logic [3:0]                                rnti_count;
+    logic [MaxRntis-1:0][RntiW-1:0]            rnti;
+    logic                                      force_set;
+    logic [SetIdxW-1:0]                        forced_set;
+    logic                                      last_pair;
+    logic [3:0]                                rob_idx;
+    tbl_snapshot_t                             snap;
+  } pair_desc_t;
+
+  // Result that a core hands to its reorder entry
+  typedef struct packed {
+    status_e                                   status;
+    logic [3:0]                                rnti_idx;
+    logic [RntiW-1:0]                          rnti_value;
+    logic [MetricW-1:0]                        metric;
+    logic [CyclesW-1:0]                        cycles;
+    logic [SetIdxW-1:0]                        set;
+    logic [GenerationW-1:0]                    generation;
+    logic [MaxA-1:0]                           payload;
+  } core_result_t;
+
+  // Result record as written to the host ring (bit 0 is bit 0 of byte 0)
+  typedef struct packed {
+    logic [MaxA-1:0]                           payload;
+    logic [7:0]                                a_len;
+    logic [CyclesW-1:0]                        cycles;
+    logic [GenerationW-1:0]                    generation;
+    logic [MetricW-1:0]                        metric;
+    logic [RntiW-1:0]                          rnti_value;
+    logic [3:0]                                rnti_idx;
+    logic [SetIdxW-1:0]                        set;
+    list_e                                     list_size;
+    logic [1:0]                                size_idx;
+    status_e                                   status;
+    logic [CandIdxW-1:0]                       cand_idx;
+    logic [PairIdxW-1:0]                       pair_num;
+    logic [JobTagW-1:0]                        job_tag;
+  } record_t;
+
+  // Plan entries
+  typedef struct packed {
+    node_class_e cls;
+    logic [3:0]  level;
+    logic [1:0]  chk;
+  } node_t;
+
+  typedef struct packed {
+    logic        is_crc;
+    logic [7:0]  pos;
+    logic [CrcW-1:0] col;
+  } info_t;
+
+  // Code parameters of 3GPP TS 38.212, 5.3.1 and 5.4.1
+  function automatic logic [3:0] ceil_log2_11(input logic [EW-1:0] value);
+    logic [3:0] result;
+    result = '0;
+    for (int unsigned bit_idx = 0; bit_idx < EW; bit_idx++) begin
+      if ((EW'(1) << bit_idx) < value) begin
+        result = 4'(bit_idx + 1);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [3:0] code_n_log2(input logic [KW-1:0] k, input logic [EW-1:0] e);
+    logic [3:0] log_e;
+    logic [3:0] n1;
+    logic [3:0] n2;
+    logic [3:0] n;
+    logic [15:0] e_x8;
+    logic [15:0] half_x9;
+    logic [15:0] k_x16;
+    logic [15:0] e_x9;
+    log_e = ceil_log2_11(e);
+    e_x8 = 16'(e) << 3;
+    half_x9 = 16'(9) << (log_e - 4'd1);
+    k_x16 = 16'(k) << 4;
+    e_x9 = 16'(e) * 16'd9;
+    if ((e_x8 <= half_x9) && (k_x16 < e_x9)) begin
+      n1 = log_e - 4'd1;
+    end else begin
+      n1 = log_e;
+    end
+    n2 = ceil_log2_11(EW'(k)) + 4'd3;
+    n = (n1 < n2) ? n1 : n2;
+    if (n > 4'(LogMaxN)) n = 4'(LogMaxN);
+    if (n < 4'd5) n = 4'd5;
+    return n;
+  endfunction
+
+  function automatic rm_mode_e code_rm_mode(input logic [KW-1:0] k, input logic [EW-1:0] e,
+                                            input logic [3:0] n_log2);
+    logic [15:0] k_x16;
+    logic [15:0] e_x7;
+    k_x16 = 16'(k) << 4;
+    e_x7 = 16'(e) * 16'd7;
+    if (16'(e) >= (16'd1 << n_log2)) return RM_REPETITION;
+    if (k_x16 <= e_x7) return RM_PUNCTURE;
+    return RM_SHORTEN;
+  endfunction
+
+endpackage
