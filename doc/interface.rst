@@ -1,0 +1,527 @@
+Interface specification
+=======================
+
+Castlebar-SCL decodes the polar-coded control channels of the 5G NR downlink. You post a job over AXI4-Lite that lists PDCCH candidates, the DCI sizes to try at each and the RNTIs you monitor. You stream the descrambled LLRs of the monitoring occasion over AXI4-Stream. The block writes one 32-byte result record per candidate-size pair into a ring in host memory over AXI4 and raises an interrupt. This document specifies everything that is visible at the ports, precisely enough to verify the block from it. The decode itself is specified in the decoder algorithm document.
+
+There are two builds of the top module ``cb_top``, chosen by parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``NUM_CORES``
+     - ``SLOT_UNITS``
+     - ``ROB_ENTRIES``
+   * - large
+     - 4
+     - 144
+     - 16
+   * - small
+     - 1
+     - 64
+     - 4
+
+Every register, limit and behaviour below is the same in both builds, except where a parameter is named.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``clk_i``
+     - in
+     - 1
+     - the only clock, 384 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset, asserted asynchronously, released through a synchronizer
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - LLR stream handshake
+   * - ``s_axis_tdata``
+     - in
+     - 128
+     - 16 signed 8-bit LLRs, LLR i in bits 8i+7 to 8i
+   * - ``s_axis_tuser``
+     - in
+     - 8
+     - fill tag, sampled on the first beat of a fill
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a fill
+   * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr``
+     - in, out, in
+     - 1, 1, 16
+     - register write address
+   * - ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_wdata``, ``s_axil_wstrb``
+     - in, out, in, in
+     - 1, 1, 32, 4
+     - register write data
+   * - ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp``
+     - out, in, out
+     - 1, 1, 2
+     - register write response
+   * - ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr``
+     - in, out, in
+     - 1, 1, 16
+     - register read address
+   * - ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata``, ``s_axil_rresp``
+     - out, in, out, out
+     - 1, 1, 32, 2
+     - register read data
+   * - ``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out, in, out, out, out, out
+     - 1, 1, 40, 8, 3, 2
+     - record write address
+   * - ``m_axi_wvalid``, ``m_axi_wready``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out, in, out, out, out
+     - 1, 1, 128, 16, 1
+     - record write data
+   * - ``m_axi_bvalid``, ``m_axi_bready``, ``m_axi_bresp``
+     - in, out, in
+     - 1, 1, 2
+     - record write response
+   * - ``m_axi_arvalid``, ``m_axi_arready``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out, in, out, out, out, out
+     - 1, 1, 40, 8, 3, 2
+     - table image read address
+   * - ``m_axi_rvalid``, ``m_axi_rready``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in, out, in, in, in
+     - 1, 1, 128, 2, 1
+     - table image read data
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled interrupt causes
+
+The AXI4 master uses a single ID, so it has no ID signals. Every burst is INCR (``awburst`` and ``arburst`` are 1) of 16-byte beats (``awsize`` and ``arsize`` are 4), at most 16 beats long, and never crosses a 4 KB boundary. Write strobes are all ones. At most one write burst and one read burst are outstanding at a time.
+
+Clock, reset and quiescing
+--------------------------
+
+``rst_ni`` is the interface reset of all four interfaces, so the AXI peers and the stream source must be reset together with the block, as the AXI protocol requires. While ``rst_ni`` is low and for the two cycles of its synchronizer after it rises, no port accepts a transfer (every ready is low) and no valid is asserted. A transfer offered in the first cycle after that is taken normally.
+
+A reset empties everything: the job queue, the LLR slots, the reorder buffer, the staged images and the set map, so every set reads as never loaded. The generation, the ring indices and every register return to their reset values.
+
+To reset the block while its peers keep running, first set ``CTRL.STOP``. From then on no record burst, table read burst or fill starts. Ones already started complete. When ``STATUS.IDLE`` reads 1, no AXI transaction is outstanding and no fill is in progress, and the reset can be applied. Decoding continues while ``STOP`` is set, and its records wait in the reorder buffer.
+
+LLR input
+---------
+
+A CCE unit is the 108 LLRs of one CCE, sent as 7 beats. Beat b of a unit carries LLRs 16b to 16b+15 of the unit. The seventh beat carries LLRs 96 to 107 in bytes 0 to 11, and its bytes 12 to 15 are ignored. A positive LLR favours bit 0. The value -128 is read as -127.
+
+A fill is the sequence of beats up to and including one with ``tlast``. Its tag is ``tuser`` of its first beat. A fill goes into one of two slots of ``SLOT_UNITS`` units each. The first beat of a fill is accepted only when a slot is empty, and then the fill takes that slot. If both slots are occupied, ``tready`` stays low at the start of a fill. Within a fill ``tready`` may also drop for any number of cycles. A fill is complete when its ``tlast`` beat has been accepted, and its unit count is the number of complete units received, at most ``SLOT_UNITS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - more than ``SLOT_UNITS`` x 7 beats
+     - The extra beats are accepted and dropped. The slot keeps its ``SLOT_UNITS`` units. ``IRQ_STATUS.INPUT_ERROR`` and ``ERR_DETAIL.OVERFLOW`` are set.
+   * - ``tlast`` not on the last beat of a unit
+     - The incomplete unit is dropped, the fill completes with its complete units, ``INPUT_ERROR`` and ``ERR_DETAIL.PARTIAL_UNIT`` are set.
+   * - orphan fill
+     - See Job binding below. The fill is dropped and its slot emptied, ``INPUT_ERROR`` and ``ERR_DETAIL.ORPHAN`` are set.
+
+A slot is emptied once every pair of the job bound to it has finished gathering its LLRs, or when it is dropped.
+
+Job binding
+-----------
+
+A job waits at the head of the queue until a complete fill with the job's fill tag is in a slot. It then binds that fill (the older one if both slots hold the tag) and becomes active. A complete, unbound fill is an orphan and is dropped in two cases:
+
+* a job binds a fill that arrived after it, or
+* a job waits at the head of the queue while both slots hold complete unbound fills and neither has its tag. The older of the two is dropped.
+
+With the queue empty, nothing is dropped, so you can stream two fills ahead of their doorbells.
+
+Fills therefore must arrive in the order of their jobs. A job whose fill never arrives waits at the head of the queue.
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte aligned addresses. A register is written as a whole word. A write with any ``wstrb`` bit clear is ignored and gets SLVERR. An access to an address that is not listed gets SLVERR, and a read of one returns 0. Reserved bits read as 0 and are ignored on writes. The AW and W channels may arrive in either order. Writes are performed one at a time in the order in which they are accepted, and so are reads. A read and a write accepted in the same cycle are performed read first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0xCB5C0100
+     - [31:16] block identifier 0xCB5C, [15:8] version 1
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - by build
+     - [3:0] ``NUM_CORES``, [15:8] ``SLOT_UNITS``, [20:16] ``ROB_ENTRIES``
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``STOP``
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0x1
+     - [0] ``IDLE``, [6:4] jobs in the queue, [7] queue full, [8] table load busy, [9] any core busy, [10] records pending (in the reorder buffer or in flight)
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``JOB_DONE``, [1] ``RING_THRESH`` (level, not cleared by writes), [2] ``DOORBELL_REFUSED``, [3] ``INPUT_ERROR``, [4] ``TABLE_LOADED``, [5] ``TABLE_ERROR``, [6] ``WRITE_ERROR``, [7] ``ABORTED``
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x0018
+     - ``ERR_DETAIL``
+     - W1C
+     - 0
+     - [0] ``OVERFLOW``, [1] ``PARTIAL_UNIT``, [2] ``ORPHAN``, [3] ``TABLE_READ``, [4] ``TABLE_CRC``, [5] ``REFUSED_FULL``, [6] ``REFUSED_HEADER``, [7] ``WRITE_RESP``
+   * - 0x0020
+     - ``DOORBELL``
+     - WO
+     - n/a
+     - any value posts the staged job
+   * - 0x0024
+     - ``JOB_STATUS``
+     - RO
+     - 0
+     - [1:0] result of the last doorbell (0 none, 1 accepted, 2 refused because the queue is full, 3 refused because of the header), [15:8] pair count of the last accepted job minus 1, [31:16] accepted doorbells modulo 2^16
+   * - 0x0028
+     - ``JOBS_DONE``
+     - RO
+     - 0
+     - [15:0] completed jobs modulo 2^16
+   * - 0x0030
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - [31:5] bits 31 to 5 of the ring address
+   * - 0x0034
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - [7:0] bits 39 to 32 of the ring address
+   * - 0x0038
+     - ``RING_SIZE``
+     - RW
+     - 3
+     - [3:0] log2 of the ring size in records, 3 to 15
+   * - 0x003C
+     - ``RING_RD``
+     - RW
+     - 0
+     - [15:0] host read index
+   * - 0x0040
+     - ``RING_WR``
+     - RO
+     - 0
+     - [15:0] write index
+   * - 0x0044
+     - ``RING_THRESH``
+     - RW
+     - 0
+     - [15:0] unread-record threshold, 0 disables
+   * - 0x0050
+     - ``TBL_ADDR_LO``
+     - RW
+     - 0
+     - [31:10] bits 31 to 10 of the image address
+   * - 0x0054
+     - ``TBL_ADDR_HI``
+     - RW
+     - 0
+     - [7:0] bits 39 to 32 of the image address
+   * - 0x0058
+     - ``TBL_LOAD``
+     - WO
+     - n/a
+     - [3:0] target set, starts a load
+   * - 0x005C
+     - ``TBL_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``LAST_OK``, [2] ``READ_ERROR``, [3] ``CRC_ERROR``, [4] ``NO_BANK``, [31:16] staged sets
+   * - 0x0060
+     - ``TBL_COMMIT``
+     - WO
+     - n/a
+     - [15:0] set mask
+   * - 0x0064
+     - ``TBL_GEN``
+     - RO
+     - 0
+     - [15:0] generation
+   * - 0x0068
+     - ``TBL_LOADED``
+     - RO
+     - 0
+     - [15:0] sets that are mapped
+   * - 0x0070 + 4w, w = 0 to 3
+     - ``SET_MAP``
+     - RO
+     - 0
+     - byte i describes set 4w+i: [7] mapped, [4:0] bank
+   * - 0x0080 + 4(b-1), b = 1 to 15
+     - ``BOUNDARY_SHADOW``
+     - RW
+     - 0
+     - [11:0] boundary b, loaded into the active set at the next commit
+   * - 0x00C0 + 4(b-1), b = 1 to 15
+     - ``BOUNDARY``
+     - RO
+     - 0
+     - [11:0] active boundary b
+   * - 0x0100
+     - ``CORE_ONLINE``
+     - RW
+     - all ones
+     - [NUM_CORES-1:0] core online mask
+   * - 0x0104
+     - ``CORE_STATUS``
+     - RO
+     - 0
+     - [3:0] core busy, [11:8] core offline and drained
+   * - 0x0108
+     - ``ABORT``
+     - WO
+     - n/a
+     - [15:0] job tag to abort
+   * - 0x1000 to 0x17FC
+     - staging window
+     - WO
+     - see below
+     - job staging, reads return 0
+
+``CORE_ONLINE``, ``CORE_STATUS``, ``ABORT``, the job deadline and ``IRQ_STATUS.ABORTED`` belong to core drain and job abort, which the README's known-issues list names as not yet built. Until then the registers read and write as specified, and their effect is absent.
+
+Job staging and the doorbell
+----------------------------
+
+You write a job into the staging window and then write ``DOORBELL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - word
+     - fields
+   * - 0x1000
+     - ``JOB_HDR0``
+     - [15:0] job tag, [23:16] fill tag, [25:24] list size (1 is L = 2, 2 is L = 4, 3 is L = 8)
+   * - 0x1004
+     - ``JOB_HDR1``
+     - [8:0] candidate count (1 to 256), [19:16] RNTI count (1 to 8), [24] force a set, [31:28] forced set
+   * - 0x1008
+     - ``JOB_DEADLINE``
+     - [31:0] deadline in cycles from the doorbell, 0 for none
+   * - 0x1010 + 4s, s = 0 to 3
+     - ``SIZE[s]``
+     - [7:0] payload size A (1 to 140), [8] PBCH, [31] valid
+   * - 0x1020 + 4r, r = 0 to 7
+     - ``RNTI[r]``
+     - [15:0] RNTI r
+   * - 0x1400 + 4c, c = 0 to 255
+     - ``CAND[c]``
+     - [7:0] first CCE unit, [12:8] aggregation level (1, 2, 4, 8 or 16), [19:16] size mask, bit s selecting ``SIZE[s]``
+
+The header, size and RNTI words keep their values across doorbells, so you only rewrite what changes. Candidate words are consumed by each doorbell: every candidate below the candidate count must be written after the previous doorbell. While the queue holds four jobs, a write to the staging window is not performed and gets SLVERR.
+
+A doorbell is refused with SLVERR, nothing is queued and ``IRQ_STATUS.DOORBELL_REFUSED`` is set in these cases:
+
+* the queue already holds four jobs (``ERR_DETAIL.REFUSED_FULL``, ``JOB_STATUS`` result 2);
+* the header is out of range (``ERR_DETAIL.REFUSED_HEADER``, result 3): list size 0, candidate count 0 or above 256, RNTI count 0 or above 8, a candidate below the count not written since the previous doorbell, or a pair count of 0 or above 256.
+
+The pair count P is the sum over candidates below the count of the number of bits set in their size masks. An accepted doorbell gets OKAY, and the job is queued behind the others. Every doorbell, accepted or refused, marks all candidate words as not written.
+
+Pairs
+-----
+
+The pairs of a job are numbered 0 to P-1 in candidate order and, within a candidate, in size order. Each pair yields exactly one record. A pair is invalid, and is not decoded, when any of these holds:
+
+* its size entry is not valid, or a DCI size has A of 0 or above 140;
+* the aggregation level is not 1, 2, 4, 8 or 16;
+* the candidate reaches beyond the fill: first unit + level is above the fill's unit count;
+* a PBCH size is used at a level other than 8;
+* K is greater than E.
+
+K, E and A' follow the decoder algorithm document (A' = max(A, 12) and K = A' + 24 for DCI, K = 56 and A' = 32 for PBCH, E = 108 x level).
+
+A valid pair is handed to a core together with a snapshot of the table store taken in the cycle it is dispatched: the generation, the bank map of the 16 sets and the 15 active boundaries. The core gathers the candidate's E LLRs, e_k being LLR (k mod 108) of unit first unit + floor(k/108), and chooses a set. With ``JOB_HDR1`` force set, the set is the forced one. Otherwise the set is the number of boundaries b (1 to 15) for which ``16 x S >= B_b x E``, where S is the sum of |e_k| over the E LLRs and B_b is active boundary b of the snapshot. Boundaries are unsigned with 4 fractional bits, in units of the 8-bit LLR. If the chosen set is not mapped in the snapshot, the pair reports no-table and is not decoded. Otherwise the pair is rate-recovered, quantized with the set's thresholds and decoded with its tables, as the decoder algorithm document specifies.
+
+Table sets
+----------
+
+The table store holds 20 banks of one image each. Sixteen sets can be mapped to banks, and a set that has never been committed is unmapped.
+
+Loading
+   You write the image address to ``TBL_ADDR_LO`` and ``TBL_ADDR_HI`` and the target set to ``TBL_LOAD``. If a load is in progress the write gets SLVERR and is ignored. If no bank is free (unmapped, not staged and not held by an in-flight decode), the write gets SLVERR, ``TBL_STATUS.NO_BANK`` is set and nothing starts. Otherwise ``BUSY`` is set and the image is read in bursts of 16 beats. A read response other than OKAY on any beat, or a CRC-32 mismatch, fails the load: the bank is returned, ``READ_ERROR`` or ``CRC_ERROR`` is set, and ``IRQ_STATUS.TABLE_ERROR`` is raised with ``ERR_DETAIL.TABLE_READ`` or ``TABLE_CRC``. A passing image becomes the staged image of its set, replacing and returning any earlier staged image of that set, and ``LAST_OK`` and ``IRQ_STATUS.TABLE_LOADED`` are set. A failed load leaves an earlier staged image in place. ``LAST_OK``, ``READ_ERROR``, ``CRC_ERROR`` and ``NO_BANK`` describe the last load request and clear at the next one.
+
+Commit
+   A write to ``TBL_COMMIT`` maps every set in the mask that has a staged image to its staged bank, in one cycle. It also copies the 15 boundary shadows to the active boundaries and increments the generation by 1 (modulo 2^16), whatever the mask. A bank replaced by a commit returns to the free pool once no decode dispatched before the commit still uses it. A load that is in progress at the commit is not affected and stages when it finishes.
+
+Commit and dispatch
+   A pair dispatched in the same cycle as a commit takes its snapshot from the state before the commit.
+
+Image format
+   An image is 1,024 bytes (64 beats of 128 bits). Beat b is bytes 16b to 16b+15, and bit i of a beat is bit (i mod 8) of byte 16b + floor(i/8). Reserved bits are written as 0 and ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 0
+     - mode: 0 for 4-bit indices, 1 for 3-bit indices
+   * - 0
+     - 16 + 10(t-1) to 25 + 10(t-1), t = 1 to 7
+     - quantizer threshold T_t, unsigned
+   * - 1
+     - 6m to 6m + 5, m = 0 to 7
+     - metric table M[m], unsigned
+   * - 1
+     - 48 + 16(c-1) to 63 + 16(c-1), c = 1 to 3
+     - early-termination threshold C_c of the checkpoint at cN/4
+   * - 2 + 6(s-1) to 7 + 6(s-1), s = 1 to 9
+     - 768-bit stage block, counted from bit 0 of its first beat
+     - tables of stage s
+   * - within a stage block
+     - 3(8a + b) to 3(8a + b) + 2
+     - f entry F_s[a][b], a 3-bit magnitude
+   * - within a stage block
+     - 192 + 4(64g + 8a + b) to 195 + 4(64g + 8a + b)
+     - g entry G_s[g][a][b], a 4-bit index, with g = 1 when the two terms agree in sign
+   * - 56 to 62
+     - all
+     - reserved
+   * - 63
+     - 0 to 31
+     - CRC-32 of bytes 0 to 1007, the reflected IEEE 802.3 CRC with initial value and final XOR 0xFFFFFFFF (as zlib computes it), little-endian
+
+Indices and quantizer
+   An index is 4 bits: bit 3 is the sign (1 is negative and favours bit 1) and bits 2 to 0 are a magnitude class. A recovered 10-bit signed value v gets sign ``v < 0`` and magnitude equal to the number of thresholds T_1 to T_7 that |v| reaches (|v| >= T_t). In 3-bit mode only T_1 to T_3 count, and every magnitude in f, g and metric lookups is clamped to 3.
+
+Rate recovery
+   A core accumulates the candidate's E LLRs into N signed 10-bit values, as 3GPP TS 38.212 5.4.1 implies. With repetition (E >= N), LLR e_k adds into position k mod N. With puncturing, e_k goes to position k + N - E and positions below N - E are 0. With shortening, e_k goes to position k and positions from E up are +511. The value at position n then belongs to mother-code bit J(n), where J is the sub-block interleaver of 38.212 5.4.1.1.
+
+Result records
+--------------
+
+Records are written to a ring of ``2^RING_SIZE`` records at the address ``RING_BASE``, record i (counting from 0 since the last write of ``RING_SIZE``) at ``RING_BASE + 32 x (i mod 2^RING_SIZE)``. ``RING_WR`` and ``RING_RD`` are free-running 16-bit indices. Records leave in job order and, within a job, in pair order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15 to 0
+     - job tag
+   * - 23 to 16
+     - pair number
+   * - 31 to 24
+     - candidate index
+   * - 35 to 32
+     - status
+   * - 37 to 36
+     - size index
+   * - 39 to 38
+     - list size code, as in the header
+   * - 43 to 40
+     - table set (0 for invalid pairs)
+   * - 47 to 44
+     - matched RNTI index, 0xF for none
+   * - 63 to 48
+     - matched RNTI value, 0 for none
+   * - 79 to 64
+     - final path metric
+   * - 95 to 80
+     - table generation of the snapshot (0 for invalid pairs)
+   * - 107 to 96
+     - decoder cycle count, saturating at 4,095
+   * - 115 to 108
+     - A' (payload length in bits, 0 for invalid pairs)
+   * - 255 to 116
+     - payload, bit 116 + j holding a_j, zero from A' up
+
+Bit i of a record is bit (i mod 8) of byte floor(i/8), so bits 0 to 127 are the first 16-byte beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - status
+     - meaning
+   * - 0
+     - OK
+     - the CRC passed with a matching RNTI (any CRC pass for PBCH)
+   * - 1
+     - CRC failure
+     - decoded to the end, no path passed
+   * - 2
+     - early-terminated
+     - the decoder stopped early, as the decoder algorithm document specifies
+   * - 3
+     - invalid
+     - not decoded, see Pairs
+   * - 4
+     - no-table
+     - the chosen set is not mapped in the pair's snapshot
+   * - 5
+     - aborted
+     - the job was aborted while the pair decoded
+   * - 6
+     - skipped
+     - the job was aborted before the pair was dispatched
+
+Records that were not decoded report a metric, cycle count and payload of 0, and the RNTI index 0xF. No-table records carry the chosen set and the snapshot's generation.
+
+The block writes up to eight records per burst (two beats each). It keeps an issue index, which advances when a burst's address is accepted, and sends a burst of n records only while ``issue - RING_RD + n <= 2^RING_SIZE`` (modulo 2^16). A burst never crosses the end of the ring or a 4 KB boundary. ``RING_WR`` advances by n when the burst's write response arrives. A response other than OKAY sets ``IRQ_STATUS.WRITE_ERROR`` and ``ERR_DETAIL.WRITE_RESP``, and the records still count as written. ``JOB_DONE`` is set when the response for the last record of a job arrives, and ``JOBS_DONE`` counts it. ``RING_THRESH`` is 1 while ``RING_THRESH`` is not 0 and ``RING_WR - RING_RD`` (modulo 2^16) is at least it, so that a host can drain a ring that is smaller than a job.
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while no record is pending (``STATUS`` bit 10 clear), and a write at any other time gets SLVERR and is ignored. A write of ``RING_SIZE`` with a value outside 3 to 15 gets SLVERR and is ignored. An accepted write of ``RING_SIZE`` sets ``RING_WR``, ``RING_RD`` and the issue index to 0. A write of ``RING_RD`` takes effect at once, and a burst whose space check already passed is not recalled.
+
+Interrupts
+----------
+
+``irq_o`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. Event bits are set in the cycle of their event and stay set until you write 1 to them. An event in the same cycle as your clearing write leaves the bit set.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - commit and dispatch in the same cycle
+     - the dispatched pair's snapshot is the state before the commit
+   * - a doorbell and a staging write
+     - register writes are performed one at a time, so a staging write belongs to the next job if it is performed after the doorbell
+   * - ``RING_RD`` write and a write response in the same cycle
+     - both take effect
+   * - ``TBL_LOAD`` while a load runs
+     - SLVERR, the running load continues
+   * - a commit while a load of the same set runs
+     - the commit uses the image staged before, if any, and the running load stages afterwards
+   * - boundary shadow writes while decodes run
+     - no effect until the next commit, and none on pairs dispatched before it
+   * - a fill of an aborted job arriving
+     - see the known-issues list, abort is not yet built
