@@ -1,0 +1,3 @@
+-F cb.f
+macro_models/fakeram_256x128.sv
+macro_models/fakeram7_256x32.sv

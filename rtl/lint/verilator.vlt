@@ -1,0 +1,9 @@
+`verilator_config
+
+// Shared packages hold constants and tables for every unit, and any one top
+// leaves some of them unused
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+
+// Assertions read rst_ni in their disable iff clause, which Verilator counts as a
+// synchronous use of the asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
