@@ -1,0 +1,49 @@
+# Tool commands for the top-level Makefile
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LEF_DIR ?= $(FLOW_HOME)/platforms/asap7/lef
+
+# Simulator
+SIM ?= poppy
+SIM_FLAGS ?= --timescale 1ns/1ps
+SIM_RANDOM_INIT ?=
+
+# Compile and run a testbench: file list, top, seed, C/C++ files for DPI
+sim_run = $(SIM) sim $(SIM_FLAGS) $(SIM_RANDOM_INIT) -F $(1) $(4) --top $(2) --seed $(3)
+
+# Synthesis and its lint
+SYN ?= gatesyn
+CLOCK_PORT ?= clk_i
+RESET_PORT ?= rst_ni
+CLOCK_GATE_MODULE ?= cb_clock_gate
+RAM_MACROS ?= fakeram_256x128 fakeram7_256x32
+RAM_MODELS ?= $(addprefix rtl/macro_models/,$(addsuffix .sv,$(RAM_MACROS)))
+
+ELAB_FLAGS ?= --rules chip --no-latches \
+  --clock $(CLOCK_PORT) --reset $(RESET_PORT) \
+  --blackbox $(CLOCK_GATE_MODULE) \
+  $(addprefix --ours ,$(RAM_MODELS)) $(addprefix --blackbox ,$(RAM_MACROS))
+
+# Lint for synthesis: top, parameter assignments, file list
+elab_run = $(SYN) lint --top $(1) $(ELAB_FLAGS) $(addprefix -G ,$(2)) -F $(3)
+
+# Slow corner, standard cells first because the first file sets the time unit
+SYN_CELL_LIBS ?= \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_MACRO_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
+SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_EFFORT ?= medium
+
+# Synthesize a unit: top, parameter assignments, file list, SDC, output folder
+synth_run = SYN_TOP='$(1)' SYN_PARAMS='$(2)' SYN_FILELIST='$(3)' SYN_SDC='$(4)' \
+  SYN_OUT='$(5)' SYN_LIBS='$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' \
+  SYN_DONT_USE='$(SYN_DONT_USE)' SYN_EFFORT='$(SYN_EFFORT)' \
+  $(SYN) tools/synth.tcl
+
+# Tool versions, for logs
+tool_versions = $(SIM) --version; $(SYN) --version
