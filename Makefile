@@ -1,0 +1,96 @@
+# Castlebar-SCL build and test targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+include tools/tools.mk
+
+BUILD_DIR ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+
+RTL_LIST := rtl/cb.f
+SIM_LIST := rtl/cb_sim.f
+LINT_WAIVERS := rtl/lint/verilator.vlt
+SDC := syn/cb.sdc
+ROM_PKG := rtl/pkg/cb_rom_pkg.sv
+ROM_GEN := scripts/gen_rom_pkg.py
+
+# Shipped builds of cb_top
+TOP ?= cb_top
+PARAMS_small := NUM_CORES=1 SLOT_UNITS=64 ROB_ENTRIES=4
+PARAMS_large := NUM_CORES=4 SLOT_UNITS=144 ROB_ENTRIES=16
+PARAMS_default :=
+ifeq ($(TOP),cb_top)
+BUILDS ?= small large
+else
+BUILDS ?= default
+endif
+
+# Tests, appended to by each test.mk
+TESTS :=
+SEED ?= 1
+TEST_MK := $(sort $(wildcard dv/*/*/test.mk dv/*/*/*/test.mk))
+include $(TEST_MK)
+
+.PHONY: ci lint elab test rom synth tools-check versions
+.PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+.PHONY: $(addprefix elab-,$(BUILDS)) $(TESTS)
+
+ci: rom lint elab test
+
+# Fail at once on a missing tool
+tools-check:
+	@for tool in $(VERILATOR) $(SLANG) $(SIM) $(SYN) $(PYTHON) verible-verilog-format; do \
+	  command -v $$tool >/dev/null || { echo "error: $$tool not found on PATH" >&2; exit 1; }; \
+	done
+
+# Print the version of every tool
+versions:
+	@$(tool_versions)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+	@verible-verilog-format --version | head -1
+	@$(PYTHON) --version
+	@$(PYTHON) -c 'import numpy, importlib.metadata as m; print("numpy", numpy.__version__, "py3gpp", m.version("py3gpp"))'
+
+# Lint
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: tools-check
+	@echo "lint: Verilator on $(TOP) ($*)"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*)) $(LINT_WAIVERS) -F $(SIM_LIST)
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%: tools-check
+	@echo "lint: slang on $(TOP) ($*)"
+	$(SLANG) --quiet --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -F $(SIM_LIST)
+
+# Synthesis lint
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: tools-check
+	@echo "elab: $(TOP) ($*)"
+	$(call elab_run,$(TOP),$(PARAMS_$*),$(RTL_LIST))
+
+# Synthesis of one unit
+SYNTH_BUILD ?= $(firstword $(BUILDS))
+synth: tools-check
+	@echo "synth: $(TOP) ($(SYNTH_BUILD))"
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,$(TOP),$(PARAMS_$(SYNTH_BUILD)),$(RTL_LIST),$(SDC),$(BUILD_DIR)/synth/$(TOP)_$(SYNTH_BUILD)) \
+	  2>&1 | tee $(BUILD_DIR)/synth/$(TOP)_$(SYNTH_BUILD).log
+
+# Tests
+test: tools-check $(TESTS)
+	@echo "test: $(words $(TESTS)) passed, 0 failed"
+
+# Generated ROM package must match the committed one
+rom: tools-check
+	@mkdir -p $(BUILD_DIR)/rom
+	$(PYTHON) $(ROM_GEN) -o $(BUILD_DIR)/rom/cb_rom_pkg.sv
+	@diff -u $(ROM_PKG) $(BUILD_DIR)/rom/cb_rom_pkg.sv \
+	  || { echo "error: $(ROM_PKG) differs from $(ROM_GEN) output" >&2; exit 1; }
+	@echo "rom: $(ROM_PKG) is up to date"

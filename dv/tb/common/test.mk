@@ -1,0 +1,13 @@
+# Unit tests of the common wrappers
+
+COMMON_TB := dv/tb/common
+
+TESTS += test-cb-fifo test-cb-ram
+
+test-cb-fifo:
+	@echo "test: cb_fifo_tb, seed $(SEED)"
+	$(call sim_run,$(COMMON_TB)/cb_fifo_tb.f,cb_fifo_tb,$(SEED),)
+
+test-cb-ram:
+	@echo "test: cb_ram_tb, seed $(SEED)"
+	$(call sim_run,$(COMMON_TB)/cb_ram_tb.f,cb_ram_tb,$(SEED),)
