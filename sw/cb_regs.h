@@ -1,0 +1,156 @@
+/* Castlebar-SCL register map */
+
+#ifndef CB_REGS_H
+#define CB_REGS_H
+
+#include <stdint.h>
+
+/* Registers */
+#define CB_ID               0x0000u
+#define CB_BUILD            0x0004u
+#define CB_CTRL             0x0008u
+#define CB_STATUS           0x000Cu
+#define CB_IRQ_STATUS       0x0010u
+#define CB_IRQ_ENABLE       0x0014u
+#define CB_ERR_DETAIL       0x0018u
+#define CB_DOORBELL         0x0020u
+#define CB_JOB_STATUS       0x0024u
+#define CB_JOBS_DONE        0x0028u
+#define CB_RING_BASE_LO     0x0030u
+#define CB_RING_BASE_HI     0x0034u
+#define CB_RING_SIZE        0x0038u
+#define CB_RING_RD          0x003Cu
+#define CB_RING_WR          0x0040u
+#define CB_RING_THRESH      0x0044u
+#define CB_TBL_ADDR_LO      0x0050u
+#define CB_TBL_ADDR_HI      0x0054u
+#define CB_TBL_LOAD         0x0058u
+#define CB_TBL_STATUS       0x005Cu
+#define CB_TBL_COMMIT       0x0060u
+#define CB_TBL_GEN          0x0064u
+#define CB_TBL_LOADED       0x0068u
+#define CB_SET_MAP(w)       (0x0070u + 4u * (w))
+#define CB_BOUNDARY_SHADOW(b) (0x0080u + 4u * ((b) - 1u))
+#define CB_BOUNDARY(b)      (0x00C0u + 4u * ((b) - 1u))
+#define CB_CORE_ONLINE      0x0100u
+#define CB_CORE_STATUS      0x0104u
+#define CB_ABORT            0x0108u
+
+/* Staging window */
+#define CB_JOB_HDR0         0x1000u
+#define CB_JOB_HDR1         0x1004u
+#define CB_JOB_DEADLINE     0x1008u
+#define CB_SIZE(s)          (0x1010u + 4u * (s))
+#define CB_RNTI(r)          (0x1020u + 4u * (r))
+#define CB_CAND(c)          (0x1400u + 4u * (c))
+
+/* Identification */
+#define CB_ID_VALUE         0xCB5C0100u
+#define CB_BUILD_CORES(v)   ((v) & 0xFu)
+#define CB_BUILD_SLOT_UNITS(v) (((v) >> 8) & 0xFFu)
+#define CB_BUILD_ROB(v)     (((v) >> 16) & 0x1Fu)
+
+/* CTRL and STATUS */
+#define CB_CTRL_STOP        (1u << 0)
+#define CB_STATUS_IDLE      (1u << 0)
+#define CB_STATUS_QUEUED(v) (((v) >> 4) & 0x7u)
+#define CB_STATUS_QFULL     (1u << 7)
+#define CB_STATUS_TBL_BUSY  (1u << 8)
+#define CB_STATUS_CORE_BUSY (1u << 9)
+#define CB_STATUS_PENDING   (1u << 10)
+
+/* Interrupt causes */
+#define CB_IRQ_JOB_DONE     (1u << 0)
+#define CB_IRQ_RING_THRESH  (1u << 1)
+#define CB_IRQ_REFUSED      (1u << 2)
+#define CB_IRQ_INPUT_ERROR  (1u << 3)
+#define CB_IRQ_TABLE_LOADED (1u << 4)
+#define CB_IRQ_TABLE_ERROR  (1u << 5)
+#define CB_IRQ_WRITE_ERROR  (1u << 6)
+#define CB_IRQ_ABORTED      (1u << 7)
+
+/* Error details */
+#define CB_ERR_OVERFLOW     (1u << 0)
+#define CB_ERR_PARTIAL_UNIT (1u << 1)
+#define CB_ERR_ORPHAN       (1u << 2)
+#define CB_ERR_TABLE_READ   (1u << 3)
+#define CB_ERR_TABLE_CRC    (1u << 4)
+#define CB_ERR_REFUSED_FULL (1u << 5)
+#define CB_ERR_REFUSED_HDR  (1u << 6)
+#define CB_ERR_WRITE_RESP   (1u << 7)
+
+/* JOB_STATUS */
+#define CB_JOB_RESULT(v)    ((v) & 0x3u)
+#define CB_JOB_ACCEPTED     1u
+#define CB_JOB_REFUSED_FULL 2u
+#define CB_JOB_REFUSED_HDR  3u
+#define CB_JOB_PAIRS(v)     ((((v) >> 8) & 0xFFu) + 1u)
+
+/* TBL_STATUS */
+#define CB_TBL_BUSY         (1u << 0)
+#define CB_TBL_LAST_OK      (1u << 1)
+#define CB_TBL_READ_ERROR   (1u << 2)
+#define CB_TBL_CRC_ERROR    (1u << 3)
+#define CB_TBL_NO_BANK      (1u << 4)
+#define CB_TBL_STAGED(v)    (((v) >> 16) & 0xFFFFu)
+
+/* Job words */
+#define CB_LIST_2           1u
+#define CB_LIST_4           2u
+#define CB_LIST_8           3u
+#define CB_HDR0(tag, fill, list) \
+  (((uint32_t)(tag) & 0xFFFFu) | (((uint32_t)(fill) & 0xFFu) << 16) | (((uint32_t)(list) & 0x3u) << 24))
+#define CB_HDR1(cands, rntis, force, set) \
+  (((uint32_t)(cands) & 0x1FFu) | (((uint32_t)(rntis) & 0xFu) << 16) | \
+   (((uint32_t)(force) & 0x1u) << 24) | (((uint32_t)(set) & 0xFu) << 28))
+#define CB_SIZE_WORD(a, pbch) \
+  (((uint32_t)(a) & 0xFFu) | (((uint32_t)(pbch) & 0x1u) << 8) | (1u << 31))
+#define CB_CAND_WORD(unit, level, mask) \
+  (((uint32_t)(unit) & 0xFFu) | (((uint32_t)(level) & 0x1Fu) << 8) | (((uint32_t)(mask) & 0xFu) << 16))
+
+/* Record status codes */
+enum cb_status {
+  CB_ST_OK = 0,
+  CB_ST_CRC_FAIL = 1,
+  CB_ST_EARLY_TERM = 2,
+  CB_ST_INVALID = 3,
+  CB_ST_NO_TABLE = 4,
+  CB_ST_ABORTED = 5,
+  CB_ST_SKIPPED = 6
+};
+
+/* One 32-byte result record, in host byte order on a little-endian host */
+struct cb_record {
+  uint16_t job_tag;
+  uint8_t pair_num;
+  uint8_t cand_idx;
+  uint8_t status_size_list;   /* [3:0] status, [5:4] size index, [7:6] list size */
+  uint8_t set_rnti_idx;       /* [3:0] table set, [7:4] RNTI index, 0xF for none */
+  uint16_t rnti_value;
+  uint16_t metric;
+  uint16_t generation;
+  uint8_t bytes12_31[20];     /* cycles [11:0], A' [19:12], payload from bit 20 */
+};
+
+#define CB_REC_STATUS(r)    ((r)->status_size_list & 0xFu)
+#define CB_REC_SIZE_IDX(r)  (((r)->status_size_list >> 4) & 0x3u)
+#define CB_REC_LIST(r)      (((r)->status_size_list >> 6) & 0x3u)
+#define CB_REC_SET(r)       ((r)->set_rnti_idx & 0xFu)
+#define CB_REC_RNTI_IDX(r)  (((r)->set_rnti_idx >> 4) & 0xFu)
+
+static inline uint32_t cb_rec_bits(const struct cb_record *r, unsigned lsb, unsigned width)
+{
+  const uint8_t *bytes = (const uint8_t *)r;
+  uint32_t value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    value |= (uint32_t)((bytes[bit / 8] >> (bit % 8)) & 1u) << i;
+  }
+  return value;
+}
+
+#define CB_REC_CYCLES(r)    cb_rec_bits((r), 96, 12)
+#define CB_REC_A_LEN(r)     cb_rec_bits((r), 108, 8)
+#define CB_REC_PAYLOAD_BIT(r, j) cb_rec_bits((r), 116u + (j), 1)
+
+#endif
