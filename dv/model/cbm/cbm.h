@@ -1,0 +1,134 @@
+/* Bit-exact decoder model, C interface */
+
+#ifndef CBM_H
+#define CBM_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Result status, as in the result record */
+enum {
+  CBM_STATUS_OK = 0,
+  CBM_STATUS_CRC_FAIL = 1,
+  CBM_STATUS_EARLY_TERM = 2,
+  CBM_STATUS_INVALID = 3,
+  CBM_STATUS_NO_TABLE = 4,
+  CBM_STATUS_ABORTED = 5,
+  CBM_STATUS_SKIPPED = 6
+};
+
+/* Rate-matching modes */
+enum { CBM_REPETITION = 0, CBM_PUNCTURING = 1, CBM_SHORTENING = 2 };
+
+#define CBM_IMAGE_BYTES 1024
+#define CBM_NUM_SETS 16
+#define CBM_NUM_BOUNDARIES 15
+#define CBM_MAX_E 1728
+#define CBM_MAX_N 512
+#define CBM_MAX_A 140
+#define CBM_RNTI_NONE 0xF
+
+/* Result of one candidate-size pair */
+typedef struct {
+  int status;
+  int rnti_index;
+  int metric;
+  int set;
+  int leaves;
+  uint8_t payload[CBM_MAX_A];
+} cbm_result_t;
+
+/* 1 when the image's CRC-32 matches */
+int cbm_image_check(const uint8_t *image);
+
+/*
+ * Code of a pair. a_len is A (padded to 12 for DCI) and al the aggregation level
+ * (PBCH needs A = 32 and level 8). Returns 0, or -1 when the pair is invalid.
+ * Any output pointer may be null. frozen takes N entries.
+ */
+int cbm_code_params(int a_len, int pbch, int al, int *n_log2, int *mode, int *k,
+                    uint8_t *frozen);
+
+/* Recovered 10-bit values in the d domain, N entries. Returns N or -1. */
+int cbm_rate_recover(const int8_t *llr, int a_len, int pbch, int al, int16_t *values);
+
+/* Quantizer of one table image, index = sign << 3 | magnitude */
+int cbm_quantize(const uint8_t *image, int value);
+
+/* Set choice from the E received LLRs and the 15 snapshot boundaries */
+int cbm_choose_set(const int8_t *llr, int e, const uint16_t *boundary, int force,
+                   int forced_set);
+
+/*
+ * Decode one pair with one table image. llr holds the E = 108 x al received LLRs
+ * in rate-matched order. rnti holds rnti_count 16-bit values. Returns the status.
+ */
+int cbm_decode_pair(const int8_t *llr, int a_len, int pbch, int al, int list_size,
+                    int rnti_count, const uint16_t *rnti, const uint8_t *image,
+                    cbm_result_t *result);
+
+/*
+ * Decode one pair against a table snapshot. images holds the 16 sets' images back
+ * to back, set_valid has bit s set when set s is loaded. The chosen set goes to
+ * result->set, and an unloaded set gives status no-table.
+ */
+int cbm_decode_snapshot(const int8_t *llr, int a_len, int pbch, int al, int list_size,
+                        int rnti_count, const uint16_t *rnti, const uint8_t *images,
+                        int set_valid, const uint16_t *boundary, int force, int forced_set,
+                        cbm_result_t *result);
+
+/*
+ * Decode from channel indices (one 4-bit index per d position, N entries) instead of
+ * LLRs, for tests that drive the decoder behind the quantizer.
+ */
+int cbm_decode_indices(const uint8_t *indices, int a_len, int pbch, int al, int list_size,
+                       int rnti_count, const uint16_t *rnti, const uint8_t *image,
+                       cbm_result_t *result);
+
+/* Staging words of one job, as written to the staging window */
+typedef struct {
+  uint32_t header0;
+  uint32_t header1;
+  uint32_t size[4];
+  uint32_t rnti[8];
+  uint32_t cand[256];
+} cbm_job_t;
+
+/* Table store snapshot of a pair, with the images of its mapped sets */
+typedef struct {
+  int generation;
+  int set_valid;
+  uint16_t boundary[CBM_NUM_BOUNDARIES];
+  const uint8_t *images;
+} cbm_snapshot_t;
+
+#define CBM_RECORD_BYTES 32
+
+/* Number of candidate-size pairs of a job */
+int cbm_job_pairs(const cbm_job_t *job);
+
+/*
+ * Expected record of one pair. fill holds unit_count units of 108 LLRs. The record's
+ * cycle count field is left 0 because it is not part of the bit-exact result.
+ */
+int cbm_pair_record(const cbm_job_t *job, int pair, const int8_t *fill, int unit_count,
+                    const cbm_snapshot_t *snapshot, uint8_t *record);
+
+/*
+ * Expected records of a whole job in pair order, all with one snapshot, 32 bytes
+ * each. Returns the pair count.
+ */
+int cbm_job_records(const cbm_job_t *job, const int8_t *fill, int unit_count,
+                    const cbm_snapshot_t *snapshot, uint8_t *records);
+
+/* When set, the stop checks also run after the last node (default off) */
+void cbm_set_terminate_on_last(int enable);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

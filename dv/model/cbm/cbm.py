@@ -1,0 +1,200 @@
+"""Python binding of the bit-exact decoder model"""
+
+import ctypes
+import os
+import subprocess
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+
+MODEL_DIR = Path(__file__).resolve().parent
+REPO_ROOT = MODEL_DIR.parents[2]
+SOURCES = sorted(MODEL_DIR.glob("cbm*.cpp"))
+HEADERS = sorted(MODEL_DIR.glob("cbm*.h"))
+DEFAULT_LIBRARY = REPO_ROOT / "build" / "model" / "libcbm.so"
+
+STATUS_NAMES = ["ok", "crc-fail", "early-term", "invalid", "no-table", "aborted", "skipped"]
+MODES = ["repetition", "puncturing", "shortening"]
+IMAGE_BYTES = 1024
+MAX_A = 140
+
+
+class _Result(ctypes.Structure):
+    _fields_ = [
+        ("status", ctypes.c_int),
+        ("rnti_index", ctypes.c_int),
+        ("metric", ctypes.c_int),
+        ("set", ctypes.c_int),
+        ("leaves", ctypes.c_int),
+        ("payload", ctypes.c_uint8 * MAX_A),
+    ]
+
+
+class Job(ctypes.Structure):
+    _fields_ = [
+        ("header0", ctypes.c_uint32),
+        ("header1", ctypes.c_uint32),
+        ("size", ctypes.c_uint32 * 4),
+        ("rnti", ctypes.c_uint32 * 8),
+        ("cand", ctypes.c_uint32 * 256),
+    ]
+
+
+class Snapshot(ctypes.Structure):
+    _fields_ = [
+        ("generation", ctypes.c_int),
+        ("set_valid", ctypes.c_int),
+        ("boundary", ctypes.c_uint16 * 15),
+        ("images", ctypes.POINTER(ctypes.c_uint8)),
+    ]
+
+
+@dataclass
+class Result:
+    status: int
+    rnti_index: int
+    metric: int
+    set: int
+    leaves: int
+    payload: np.ndarray
+
+    @property
+    def status_name(self):
+        return STATUS_NAMES[self.status]
+
+
+def build_library(path=DEFAULT_LIBRARY):
+    """Compile the model into a shared library when it is missing or stale"""
+    path = Path(path)
+    newest = max(source.stat().st_mtime for source in SOURCES + HEADERS)
+    if path.exists() and path.stat().st_mtime >= newest:
+        return path
+    path.parent.mkdir(parents=True, exist_ok=True)
+    command = ["g++", "-O2", "-std=c++17", "-Wall", "-Wextra", "-fPIC", "-shared",
+               "-o", str(path)] + [str(source) for source in SOURCES]
+    print("building", path.name, flush=True)
+    subprocess.run(command, check=True)
+    return path
+
+
+_library = None
+
+
+def library():
+    global _library
+    if _library is None:
+        _library = ctypes.CDLL(str(os.environ.get("CBM_LIB") or build_library()))
+        _library.cbm_code_params.argtypes = [ctypes.c_int] * 3 + [ctypes.c_void_p] * 4
+        _library.cbm_rate_recover.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 3 + [ctypes.c_void_p]
+        _library.cbm_quantize.argtypes = [ctypes.c_char_p, ctypes.c_int]
+        _library.cbm_image_check.argtypes = [ctypes.c_char_p]
+        _library.cbm_choose_set.argtypes = [ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p,
+                                            ctypes.c_int, ctypes.c_int]
+        _library.cbm_decode_pair.argtypes = ([ctypes.c_void_p] + [ctypes.c_int] * 5
+                                             + [ctypes.c_void_p, ctypes.c_char_p, ctypes.c_void_p])
+        _library.cbm_decode_snapshot.argtypes = (
+            [ctypes.c_void_p] + [ctypes.c_int] * 5
+            + [ctypes.c_void_p, ctypes.c_char_p, ctypes.c_int, ctypes.c_void_p, ctypes.c_int,
+               ctypes.c_int, ctypes.c_void_p])
+        _library.cbm_decode_indices.argtypes = _library.cbm_decode_pair.argtypes
+        _library.cbm_job_records.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_int,
+                                             ctypes.c_void_p, ctypes.c_void_p]
+    return _library
+
+
+def _int8(llrs):
+    return np.ascontiguousarray(np.clip(np.asarray(llrs), -128, 127), dtype=np.int8)
+
+
+def _rntis(rntis):
+    values = np.zeros(8, dtype=np.uint16)
+    values[: len(rntis)] = rntis
+    return values
+
+
+def _result(raw):
+    return Result(raw.status, raw.rnti_index, raw.metric, raw.set, raw.leaves,
+                  np.frombuffer(bytes(raw.payload), dtype=np.uint8).copy())
+
+
+def code_params(a, al, pbch=False):
+    n_log2, mode, k = ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
+    frozen = np.zeros(512, dtype=np.uint8)
+    if library().cbm_code_params(a, int(pbch), al, ctypes.byref(n_log2), ctypes.byref(mode),
+                                 ctypes.byref(k), frozen.ctypes.data) != 0:
+        return None
+    n = 1 << n_log2.value
+    return {"N": n, "mode": MODES[mode.value], "K": k.value, "frozen": frozen[:n].astype(bool)}
+
+
+def rate_recover(llrs, a, al, pbch=False):
+    values = np.zeros(512, dtype=np.int16)
+    llrs = _int8(llrs)
+    n = library().cbm_rate_recover(llrs.ctypes.data, a, int(pbch), al, values.ctypes.data)
+    if n < 0:
+        raise ValueError("invalid pair")
+    return values[:n].astype(np.int64)
+
+
+def quantize(image, value):
+    return library().cbm_quantize(bytes(image), int(value))
+
+
+def image_check(image):
+    return bool(library().cbm_image_check(bytes(image)))
+
+
+def choose_set(llrs, boundaries, force=False, forced_set=0):
+    llrs = _int8(llrs)
+    bounds = np.ascontiguousarray(boundaries, dtype=np.uint16)
+    return library().cbm_choose_set(llrs.ctypes.data, llrs.size, bounds.ctypes.data,
+                                    int(force), forced_set)
+
+
+def decode(llrs, a, al, image, list_size=8, rntis=(), pbch=False):
+    raw = _Result()
+    llrs = _int8(llrs)
+    values = _rntis(rntis)
+    library().cbm_decode_pair(llrs.ctypes.data, a, int(pbch), al, list_size, len(rntis),
+                              values.ctypes.data, bytes(image), ctypes.byref(raw))
+    return _result(raw)
+
+
+def decode_indices(indices, a, al, image, list_size=8, rntis=(), pbch=False):
+    raw = _Result()
+    indices = np.ascontiguousarray(indices, dtype=np.uint8)
+    values = _rntis(rntis)
+    library().cbm_decode_indices(indices.ctypes.data, a, int(pbch), al, list_size, len(rntis),
+                                 values.ctypes.data, bytes(image), ctypes.byref(raw))
+    return _result(raw)
+
+
+def decode_snapshot(llrs, a, al, images, set_valid, boundaries, list_size=8, rntis=(),
+                    pbch=False, force=False, forced_set=0):
+    """images maps set numbers to 1,024-byte images"""
+    raw = _Result()
+    llrs = _int8(llrs)
+    values = _rntis(rntis)
+    store = bytearray(16 * IMAGE_BYTES)
+    for number, image in images.items():
+        store[number * IMAGE_BYTES:(number + 1) * IMAGE_BYTES] = image
+    bounds = np.ascontiguousarray(boundaries, dtype=np.uint16)
+    library().cbm_decode_snapshot(llrs.ctypes.data, a, int(pbch), al, list_size, len(rntis),
+                                  values.ctypes.data, bytes(store), set_valid, bounds.ctypes.data,
+                                  int(force), forced_set, ctypes.byref(raw))
+    return _result(raw)
+
+
+def job_records(job, fill, unit_count, generation, set_valid, boundaries, images):
+    """Expected records of a job as a list of 32-byte strings"""
+    store = (ctypes.c_uint8 * (16 * IMAGE_BYTES))()
+    for number, image in images.items():
+        ctypes.memmove(ctypes.addressof(store) + number * IMAGE_BYTES, bytes(image), IMAGE_BYTES)
+    snapshot = Snapshot(generation, set_valid, (ctypes.c_uint16 * 15)(*boundaries), store)
+    fill = _int8(fill)
+    records = (ctypes.c_uint8 * (32 * 256))()
+    pairs = library().cbm_job_records(ctypes.byref(job), fill.ctypes.data, unit_count,
+                                      ctypes.byref(snapshot), records)
+    data = bytes(records)
+    return [data[32 * p:32 * (p + 1)] for p in range(pairs)]

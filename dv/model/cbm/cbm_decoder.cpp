@@ -1,0 +1,368 @@
+// CRC-aided SC list decoder on table indices
+
+#include <algorithm>
+#include <cstring>
+
+#include "cbm_model.h"
+#include "cbm_rom.h"
+
+namespace cbm {
+
+namespace {
+
+struct Path {
+  int metric;
+  uint32_t crc;
+  bool fail;
+  uint8_t rnti_mask;
+  uint8_t alpha[kMaxN];
+  uint8_t beta[2][2 * kMaxN];
+  uint8_t u[kMaxN];
+  uint8_t order[32];
+};
+
+struct Candidate {
+  int metric;
+  int parent;
+  int bit;
+};
+
+inline int sign_of(uint8_t index) { return (index >> 3) & 1; }
+inline int magnitude_of(uint8_t index) { return index & 7; }
+
+class ListDecoder {
+ public:
+  ListDecoder(const Code &code, const TableSet &set, const PairConfig &config,
+              const std::vector<uint8_t> &channel)
+      : code_(code), set_(set), config_(config), channel_(channel) {}
+
+  PairResult run();
+
+ private:
+  const uint8_t *alpha_at(const Path &path, int level) const {
+    if (level == code_.n_log2) return channel_.data();
+    return path.alpha + (1 << level) - 1;
+  }
+  uint8_t *beta_at(Path &path, int level, int offset) {
+    return path.beta[(offset >> level) & 1] + (1 << level) - 1;
+  }
+  int clamp(int magnitude) const { return set_.mode3 && magnitude > 3 ? 3 : magnitude; }
+  int penalty(uint8_t index, int bit) const {
+    return bit != sign_of(index) ? set_.metric[clamp(magnitude_of(index))] : 0;
+  }
+  int reliability(uint8_t index) const { return set_.metric[clamp(magnitude_of(index))]; }
+
+  uint8_t f(int stage, uint8_t a, uint8_t b) const {
+    int sign = sign_of(a) ^ sign_of(b);
+    int magnitude = clamp(set_.f[stage][magnitude_of(a)][magnitude_of(b)]);
+    return static_cast<uint8_t>((sign << 3) | magnitude);
+  }
+  uint8_t g(int stage, uint8_t a, uint8_t b, int bit) const {
+    int agree = ((sign_of(a) ^ bit) == sign_of(b)) ? 1 : 0;
+    uint8_t entry = set_.g[stage][agree][magnitude_of(a)][magnitude_of(b)];
+    int sign = sign_of(b) ^ sign_of(entry);
+    return static_cast<uint8_t>((sign << 3) | clamp(magnitude_of(entry)));
+  }
+
+  void descend(int level, int offset);
+  void decide(const Node &node);
+  template <typename Apply>
+  void fork(const std::vector<Candidate> &candidates, Apply apply);
+  void finish_node(const Node &node);
+  bool should_stop(const Node &node);
+
+  const Code &code_;
+  const TableSet &set_;
+  const PairConfig &config_;
+  const std::vector<uint8_t> &channel_;
+  std::vector<Path> paths_;
+  std::vector<Path> next_;
+  size_t node_count_ = 0;
+  bool stopped_ = false;
+  int leaves_ = 0;
+};
+
+template <typename Apply>
+void ListDecoder::fork(const std::vector<Candidate> &candidates, Apply apply) {
+  std::vector<Candidate> sorted = candidates;
+  std::sort(sorted.begin(), sorted.end(), [](const Candidate &x, const Candidate &y) {
+    if (x.metric != y.metric) return x.metric < y.metric;
+    return 2 * x.parent + x.bit < 2 * y.parent + y.bit;
+  });
+
+  // Survivors take slots in sort order
+  size_t keep = std::min(sorted.size(), static_cast<size_t>(config_.list_size));
+  next_.resize(keep);
+  for (size_t slot = 0; slot < keep; slot++) {
+    next_[slot] = paths_[sorted[slot].parent];
+    next_[slot].metric = sorted[slot].metric;
+    apply(next_[slot], sorted[slot].bit);
+  }
+  paths_.swap(next_);
+}
+
+void ListDecoder::decide(const Node &node) {
+  int size = 1 << node.level;
+  int level = node.level;
+  int offset = node.offset;
+  std::vector<Candidate> candidates;
+
+  switch (node.cls) {
+    case kRate0:
+      for (Path &path : paths_) {
+        const uint8_t *alpha = alpha_at(path, level);
+        uint8_t *beta = beta_at(path, level, offset);
+        for (int i = 0; i < size; i++) {
+          path.metric += penalty(alpha[i], 0);
+          beta[i] = 0;
+        }
+      }
+      break;
+
+    case kLeaf:
+      for (size_t p = 0; p < paths_.size(); p++) {
+        const uint8_t *alpha = alpha_at(paths_[p], level);
+        for (int bit = 0; bit < 2; bit++)
+          candidates.push_back({paths_[p].metric + penalty(alpha[0], bit), static_cast<int>(p), bit});
+      }
+      fork(candidates, [&](Path &path, int bit) { beta_at(path, level, offset)[0] = bit; });
+      break;
+
+    case kRepetitionNode:
+      for (size_t p = 0; p < paths_.size(); p++) {
+        const uint8_t *alpha = alpha_at(paths_[p], level);
+        int cost[2] = {0, 0};
+        for (int i = 0; i < size; i++) {
+          cost[0] += penalty(alpha[i], 0);
+          cost[1] += penalty(alpha[i], 1);
+        }
+        for (int bit = 0; bit < 2; bit++)
+          candidates.push_back({paths_[p].metric + cost[bit], static_cast<int>(p), bit});
+      }
+      fork(candidates, [&](Path &path, int bit) {
+        uint8_t *beta = beta_at(path, level, offset);
+        for (int i = 0; i < size; i++) beta[i] = bit;
+      });
+      break;
+
+    case kRate1:
+    case kSpc: {
+      // Hard decisions and reliability order per path
+      for (Path &path : paths_) {
+        const uint8_t *alpha = alpha_at(path, level);
+        uint8_t *beta = beta_at(path, level, offset);
+        int parity = 0;
+        for (int i = 0; i < size; i++) {
+          beta[i] = sign_of(alpha[i]);
+          parity ^= beta[i];
+          path.order[i] = i;
+        }
+        std::stable_sort(path.order, path.order + size, [&](uint8_t x, uint8_t y) {
+          return clamp(magnitude_of(alpha[x])) < clamp(magnitude_of(alpha[y]));
+        });
+        if (node.cls == kSpc && parity) {
+          beta[path.order[0]] ^= 1;
+          path.metric += reliability(alpha[path.order[0]]);
+        }
+      }
+
+      int first_step = node.cls == kSpc ? 1 : 0;
+      int last_step = node.cls == kSpc ? std::min(config_.list_size, size)
+                                       : std::min(config_.list_size - 1, size);
+      for (int step = first_step; step < last_step; step++) {
+        candidates.clear();
+        for (size_t p = 0; p < paths_.size(); p++) {
+          Path &path = paths_[p];
+          const uint8_t *alpha = alpha_at(path, level);
+          const uint8_t *beta = beta_at(path, level, offset);
+          int flip = path.order[step];
+          int cost = reliability(alpha[flip]);
+          if (node.cls == kSpc) {
+            int first = path.order[0];
+            if (beta[first] == sign_of(alpha[first]))
+              cost += reliability(alpha[first]);
+            else
+              cost -= reliability(alpha[first]);
+          }
+          candidates.push_back({path.metric, static_cast<int>(p), 0});
+          candidates.push_back({path.metric + cost, static_cast<int>(p), 1});
+        }
+        fork(candidates, [&](Path &path, int bit) {
+          if (!bit) return;
+          uint8_t *beta = beta_at(path, level, offset);
+          beta[path.order[step]] ^= 1;
+          if (node.cls == kSpc) beta[path.order[0]] ^= 1;
+        });
+      }
+      break;
+    }
+
+    default:
+      break;
+  }
+}
+
+void ListDecoder::finish_node(const Node &node) {
+  int size = 1 << node.level;
+  bool dci = !code_.pbch;
+
+  for (Path &path : paths_) {
+    // Decoded bits u = beta G of the node
+    uint8_t *u = path.u + node.offset;
+    std::memcpy(u, beta_at(path, node.level, node.offset), size);
+    for (int half = 1; half < size; half *= 2)
+      for (int start = 0; start < size; start += 2 * half)
+        for (int i = start; i < start + half; i++) u[i] ^= u[i + half];
+
+    // CRC and RNTI tracking in leaf order
+    for (int i = 0; i < size; i++) {
+      int info = code_.info_index[node.offset + i];
+      if (info < 0) continue;
+      int j = code_.pi[info];
+      int bit = u[i];
+      if (j < code_.a_len) {
+        if (bit) path.crc ^= kCrcColumn[code_.a_len - 1 - j];
+        continue;
+      }
+      int crc_bit = j - code_.a_len;
+      int expected = (path.crc >> (23 - crc_bit)) & 1;
+      if (crc_bit < 8 || !dci) {
+        if (bit != expected) path.fail = true;
+        continue;
+      }
+      for (int r = 0; r < config_.rnti_count; r++) {
+        int rnti_bit = (config_.rnti[r] >> (23 - crc_bit)) & 1;
+        if (bit != (expected ^ rnti_bit)) path.rnti_mask &= ~(1u << r);
+      }
+      if (path.rnti_mask == 0) path.fail = true;
+    }
+  }
+  leaves_ = node.offset + size;
+}
+
+bool ListDecoder::should_stop(const Node &node) {
+  bool last = node_count_ + 1 == code_.schedule.size();
+  if (last && !config_.terminate_on_last) return false;
+
+  bool all_failed = true;
+  int best = paths_[0].metric;
+  for (const Path &path : paths_) {
+    all_failed = all_failed && path.fail;
+    best = std::min(best, path.metric);
+  }
+  if (all_failed) return true;
+  return node.checkpoint != 0 && best > set_.term[node.checkpoint - 1];
+}
+
+void ListDecoder::descend(int level, int offset) {
+  if (code_.node_class[level][offset >> level] != kGeneric) {
+    const Node &node = code_.schedule[node_count_];
+    decide(node);
+    finish_node(node);
+    stopped_ = should_stop(node);
+    node_count_++;
+    return;
+  }
+
+  // Left child through f
+  int half = 1 << (level - 1);
+  for (Path &path : paths_) {
+    const uint8_t *parent = alpha_at(path, level);
+    uint8_t *child = path.alpha + half - 1;
+    for (int i = 0; i < half; i++) child[i] = f(level, parent[i], parent[i + half]);
+  }
+  descend(level - 1, offset);
+  if (stopped_) return;
+
+  // Right child through g with the left partial sums
+  for (Path &path : paths_) {
+    const uint8_t *parent = alpha_at(path, level);
+    const uint8_t *left = path.beta[0] + half - 1;
+    uint8_t *child = path.alpha + half - 1;
+    for (int i = 0; i < half; i++) child[i] = g(level, parent[i], parent[i + half], left[i]);
+  }
+  descend(level - 1, offset + half);
+  if (stopped_ || level == code_.n_log2) return;
+
+  // Combine partial sums
+  for (Path &path : paths_) {
+    const uint8_t *left = path.beta[0] + half - 1;
+    const uint8_t *right = path.beta[1] + half - 1;
+    uint8_t *combined = beta_at(path, level, offset);
+    for (int i = 0; i < half; i++) {
+      combined[i] = left[i] ^ right[i];
+      combined[half + i] = right[i];
+    }
+  }
+}
+
+PairResult ListDecoder::run() {
+  PairResult result;
+
+  // Start with one path
+  Path start;
+  std::memset(&start, 0, sizeof(start));
+  if (!code_.pbch) {
+    for (int d = code_.a_len; d < code_.a_len + kCrcBits; d++) start.crc ^= kCrcColumn[d];
+    start.rnti_mask = static_cast<uint8_t>((1u << config_.rnti_count) - 1);
+  }
+  paths_.assign(1, start);
+  paths_.reserve(2 * kMaxL);
+  next_.reserve(2 * kMaxL);
+
+  descend(code_.n_log2, 0);
+  result.leaves = leaves_;
+
+  if (stopped_) {
+    result.status = kStatusEarlyTerm;
+    result.metric = paths_[0].metric;
+    for (const Path &path : paths_) result.metric = std::min(result.metric, path.metric);
+    return result;
+  }
+
+  // Lowest metric among passing paths, else among all
+  int chosen = -1;
+  for (size_t p = 0; p < paths_.size(); p++)
+    if (!paths_[p].fail && (chosen < 0 || paths_[p].metric < paths_[chosen].metric))
+      chosen = static_cast<int>(p);
+  if (chosen >= 0) {
+    result.status = kStatusOk;
+    if (code_.pbch) {
+      result.rnti_index = kRntiIndexNone;
+    } else {
+      int r = 0;
+      while (!((paths_[chosen].rnti_mask >> r) & 1)) r++;
+      result.rnti_index = r;
+    }
+  } else {
+    result.status = kStatusCrcFail;
+    result.rnti_index = kRntiIndexNone;
+    chosen = 0;
+    for (size_t p = 1; p < paths_.size(); p++)
+      if (paths_[p].metric < paths_[chosen].metric) chosen = static_cast<int>(p);
+  }
+
+  const Path &path = paths_[chosen];
+  result.metric = path.metric;
+  for (int k = 0; k < code_.k; k++)
+    if (code_.pi[k] < code_.a_len) result.payload[code_.pi[k]] = path.u[code_.info[k]];
+  return result;
+}
+
+}  // namespace
+
+PairResult decode(const Code &code, const TableSet &set, const PairConfig &config,
+                  const std::vector<uint8_t> &channel) {
+  ListDecoder decoder(code, set, config, channel);
+  return decoder.run();
+}
+
+PairResult decode_llrs(const Code &code, const TableSet &set, const PairConfig &config,
+                       const int8_t *llr) {
+  std::vector<int> values = rate_recover(code, llr);
+  std::vector<uint8_t> channel(code.n);
+  for (int i = 0; i < code.n; i++) channel[i] = static_cast<uint8_t>(quantize(set, values[i]));
+  return decode(code, set, config, channel);
+}
+
+}  // namespace cbm

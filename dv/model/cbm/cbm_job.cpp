@@ -1,0 +1,122 @@
+// Job model: pairs and result records
+
+#include <cstring>
+
+#include "cbm.h"
+#include "cbm_model.h"
+
+namespace {
+
+struct PairRef {
+  int cand;
+  int size;
+};
+
+bool find_pair(const cbm_job_t *job, int pair, PairRef &ref) {
+  int count = job->header1 & 0x1FF;
+  int number = 0;
+  for (int c = 0; c < count && c < 256; c++) {
+    int mask = (job->cand[c] >> 16) & 0xF;
+    for (int s = 0; s < 4; s++) {
+      if (!((mask >> s) & 1)) continue;
+      if (number == pair) {
+        ref = {c, s};
+        return true;
+      }
+      number++;
+    }
+  }
+  return false;
+}
+
+void put_field(uint8_t *record, int bit, int width, uint32_t value) {
+  for (int i = 0; i < width; i++) {
+    int position = bit + i;
+    if ((value >> i) & 1) record[position / 8] |= static_cast<uint8_t>(1u << (position % 8));
+  }
+}
+
+}  // namespace
+
+extern "C" {
+
+int cbm_job_pairs(const cbm_job_t *job) {
+  int count = job->header1 & 0x1FF;
+  int pairs = 0;
+  for (int c = 0; c < count && c < 256; c++) {
+    int mask = (job->cand[c] >> 16) & 0xF;
+    for (int s = 0; s < 4; s++) pairs += (mask >> s) & 1;
+  }
+  return pairs;
+}
+
+int cbm_pair_record(const cbm_job_t *job, int pair, const int8_t *fill, int unit_count,
+                    const cbm_snapshot_t *snapshot, uint8_t *record) {
+  std::memset(record, 0, CBM_RECORD_BYTES);
+  PairRef ref;
+  if (!find_pair(job, pair, ref)) return -1;
+
+  int list_code = (job->header0 >> 24) & 3;
+  int rnti_count = (job->header1 >> 16) & 0xF;
+  int force = (job->header1 >> 24) & 1;
+  int forced_set = (job->header1 >> 28) & 0xF;
+  uint32_t cand = job->cand[ref.cand];
+  int first_unit = cand & 0xFF;
+  int level = (cand >> 8) & 0x1F;
+  uint32_t size = job->size[ref.size];
+  int a = size & 0xFF;
+  int pbch = (size >> 8) & 1;
+  int valid = (size >> 31) & 1;
+
+  // Header fields of every record
+  put_field(record, 0, 16, job->header0 & 0xFFFF);
+  put_field(record, 16, 8, pair);
+  put_field(record, 24, 8, ref.cand);
+  put_field(record, 36, 2, ref.size);
+  put_field(record, 38, 2, list_code);
+
+  // Validity of the pair
+  bool ok = valid != 0;
+  if (!pbch && (a == 0 || a > cbm::kMaxA)) ok = false;
+  if (level != 1 && level != 2 && level != 4 && level != 8 && level != 16) ok = false;
+  if (ok && first_unit + level > unit_count) ok = false;
+  if (pbch && level != 8) ok = false;
+  int a_len = pbch ? 32 : (a < cbm::kMinA ? cbm::kMinA : a);
+  int e = cbm::kLlrsPerCce * level;
+  if (ok && a_len + cbm::kCrcBits > e) ok = false;
+  if (!ok) {
+    put_field(record, 32, 4, CBM_STATUS_INVALID);
+    put_field(record, 44, 4, CBM_RNTI_NONE);
+    return CBM_STATUS_INVALID;
+  }
+
+  // Gather the candidate and decode against the snapshot
+  uint16_t rnti[8];
+  for (int r = 0; r < 8; r++) rnti[r] = job->rnti[r] & 0xFFFF;
+  const int8_t *llr = fill + cbm::kLlrsPerCce * first_unit;
+  static const int list_sizes[4] = {0, 2, 4, 8};
+  cbm_result_t result;
+  cbm_decode_snapshot(llr, pbch ? 32 : a, pbch, level, list_sizes[list_code], rnti_count, rnti,
+                      snapshot->images, snapshot->set_valid, snapshot->boundary, force,
+                      forced_set, &result);
+
+  put_field(record, 32, 4, result.status);
+  put_field(record, 40, 4, result.set);
+  put_field(record, 44, 4, result.rnti_index);
+  if (result.rnti_index < rnti_count) put_field(record, 48, 16, rnti[result.rnti_index]);
+  put_field(record, 64, 16, result.metric);
+  put_field(record, 80, 16, snapshot->generation & 0xFFFF);
+  put_field(record, 108, 8, a_len);
+  for (int j = 0; j < a_len; j++) put_field(record, 116 + j, 1, result.payload[j]);
+  return result.status;
+}
+
+int cbm_job_records(const cbm_job_t *job, const int8_t *fill, int unit_count,
+                    const cbm_snapshot_t *snapshot, uint8_t *records) {
+  int pairs = cbm_job_pairs(job);
+  for (int p = 0; p < pairs; p++)
+    cbm_pair_record(job, p, fill, unit_count, snapshot, records + CBM_RECORD_BYTES * p);
+  return pairs;
+}
+
+}  // extern "C"

@@ -1,0 +1,125 @@
+// Bit-exact decoder model internals
+
+#ifndef CBM_MODEL_H
+#define CBM_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace cbm {
+
+constexpr int kMaxN = 512;
+constexpr int kMaxLog2N = 9;
+constexpr int kMinLog2N = 5;
+constexpr int kMaxK = 164;
+constexpr int kMaxA = 140;
+constexpr int kMinA = 12;
+constexpr int kCrcBits = 24;
+constexpr int kLlrsPerCce = 108;
+constexpr int kMaxE = 16 * kLlrsPerCce;
+constexpr int kMaxL = 8;
+constexpr int kMaxRntis = 8;
+constexpr int kImageBytes = 1024;
+constexpr int kNumSets = 16;
+constexpr int kNumBoundaries = 15;
+constexpr int kShortenedValue = 511;
+constexpr int kRntiIndexNone = 0xF;
+
+enum Status {
+  kStatusOk = 0,
+  kStatusCrcFail = 1,
+  kStatusEarlyTerm = 2,
+  kStatusInvalid = 3,
+  kStatusNoTable = 4,
+  kStatusAborted = 5,
+  kStatusSkipped = 6,
+};
+
+enum RateMatching { kRepetition = 0, kPuncturing = 1, kShortening = 2 };
+
+enum NodeClass {
+  kRate0 = 0,
+  kRate1 = 1,
+  kRepetitionNode = 2,
+  kSpc = 3,
+  kLeaf = 4,
+  kGeneric = 5,
+};
+
+struct Node {
+  int offset;
+  int level;
+  NodeClass cls;
+  int checkpoint;
+};
+
+struct Code {
+  bool pbch = false;
+  int a_len = 0;
+  int k = 0;
+  int e = 0;
+  int n_log2 = 0;
+  int n = 0;
+  RateMatching mode = kRepetition;
+  std::vector<uint8_t> frozen;
+  std::vector<int> info;
+  std::vector<int> info_index;
+  std::vector<int> pi;
+  std::vector<int> subblock;
+  std::vector<Node> schedule;
+  std::vector<std::vector<uint8_t>> node_class;
+};
+
+struct TableSet {
+  bool mode3 = false;
+  std::array<int, 7> threshold{};
+  std::array<int, 8> metric{};
+  std::array<int, 3> term{};
+  uint8_t f[10][8][8] = {};
+  uint8_t g[10][2][8][8] = {};
+};
+
+struct PairResult {
+  int status = kStatusInvalid;
+  int rnti_index = kRntiIndexNone;
+  int metric = 0;
+  int leaves = 0;
+  std::array<uint8_t, kMaxA> payload{};
+};
+
+struct PairConfig {
+  int a_len = 0;
+  bool pbch = false;
+  int list_size = 8;
+  int rnti_count = 0;
+  std::array<int, kMaxRntis> rnti{};
+  bool terminate_on_last = false;
+};
+
+// Code construction of 3GPP TS 38.212, 5.3.1 and 5.4.1
+int mother_code_log2(int k, int e);
+RateMatching rate_matching_mode(int k, int e, int n);
+bool build_code(int a_len, bool pbch, int e, Code &code);
+
+// Front end
+std::vector<int> rate_recover(const Code &code, const int8_t *llr);
+int quantize(const TableSet &set, int value);
+int choose_set(const int8_t *llr, int e, const uint16_t *boundary);
+
+// Table images
+uint32_t crc32_ieee(const uint8_t *data, int length);
+bool image_crc_ok(const uint8_t *image);
+void parse_image(const uint8_t *image, TableSet &set);
+
+// List decoder on channel indices
+PairResult decode(const Code &code, const TableSet &set, const PairConfig &config,
+                  const std::vector<uint8_t> &channel);
+
+// Whole pair from the received LLRs
+PairResult decode_llrs(const Code &code, const TableSet &set, const PairConfig &config,
+                       const int8_t *llr);
+
+}  // namespace cbm
+
+#endif

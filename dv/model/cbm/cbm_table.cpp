@@ -1,0 +1,59 @@
+// Table image parsing
+
+#include "cbm_model.h"
+
+namespace cbm {
+
+namespace {
+
+constexpr int kBeatBits = 128;
+constexpr int kStageBeats = 6;
+constexpr int kFirstStageBeat = 2;
+constexpr int kCrcBytes = 1008;
+
+unsigned field(const uint8_t *image, int bit, int width) {
+  unsigned value = 0;
+  for (int i = 0; i < width; i++) {
+    int position = bit + i;
+    value |= static_cast<unsigned>((image[position / 8] >> (position % 8)) & 1) << i;
+  }
+  return value;
+}
+
+}  // namespace
+
+uint32_t crc32_ieee(const uint8_t *data, int length) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int i = 0; i < length; i++) {
+    crc ^= data[i];
+    for (int b = 0; b < 8; b++) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1)));
+  }
+  return crc ^ 0xFFFFFFFFu;
+}
+
+bool image_crc_ok(const uint8_t *image) {
+  uint32_t stored = field(image, 63 * kBeatBits, 32);
+  return stored == crc32_ieee(image, kCrcBytes);
+}
+
+void parse_image(const uint8_t *image, TableSet &set) {
+  set = TableSet();
+  set.mode3 = field(image, 0, 1) != 0;
+  for (int t = 0; t < 7; t++) set.threshold[t] = field(image, 16 + 10 * t, 10);
+  for (int m = 0; m < 8; m++) set.metric[m] = field(image, kBeatBits + 6 * m, 6);
+  for (int c = 0; c < 3; c++) set.term[c] = field(image, kBeatBits + 48 + 16 * c, 16);
+
+  // Stage blocks, six beats each
+  for (int s = 1; s <= 9; s++) {
+    int base = (kFirstStageBeat + kStageBeats * (s - 1)) * kBeatBits;
+    for (int a = 0; a < 8; a++) {
+      for (int b = 0; b < 8; b++) {
+        set.f[s][a][b] = field(image, base + 3 * (8 * a + b), 3);
+        for (int agree = 0; agree < 2; agree++)
+          set.g[s][agree][a][b] = field(image, base + 192 + 4 * (64 * agree + 8 * a + b), 4);
+      }
+    }
+  }
+}
+
+}  // namespace cbm

@@ -1,0 +1,302 @@
+#!/usr/bin/env python3
+"""Self-test of the bit-exact model against the frame generator"""
+
+import argparse
+import sys
+import zlib
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(REPO / "dv" / "gen"))
+sys.path.insert(0, str(REPO / "tables"))
+
+import cb_frames  # noqa: E402
+import cbm  # noqa: E402
+import image as table_image  # noqa: E402
+
+DCI_SIZES = (1, 12, 20, 23, 24, 39, 40, 57, 64, 70, 84, 100, 120, 140)
+LEVELS = (1, 2, 4, 8, 16)
+
+
+class Checker:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, condition, text):
+        if condition:
+            self.passed += 1
+        else:
+            self.failed += 1
+            print("FAIL:", text, flush=True)
+        return condition
+
+
+def uniform_image(step, three_bit=False, termination=(0xFFFF, 0xFFFF, 0xFFFF)):
+    """Min-sum tables on a uniform quantizer of the given step"""
+    table = table_image.TableSet(three_bit=three_bit)
+    top = 3 if three_bit else 7
+    table.thresholds = [min(1023, step * t - step // 2) if t <= top else 1023 for t in range(1, 8)]
+    table.metric = [min(63, 2 * m) for m in range(8)]
+    table.termination = list(termination)
+    for s in range(9):
+        for a in range(8):
+            for b in range(8):
+                table.f[s, a, b] = min(a, b)
+                table.g[s, 1, a, b] = min(a + b, 7)
+                difference = b - a
+                table.g[s, 0, a, b] = difference if difference >= 0 else 8 | -difference
+    return table_image.pack(table)
+
+
+def check_images(checker):
+    print("images: CRC-32 and quantizer", flush=True)
+    rng = np.random.default_rng(3)
+    good = uniform_image(32)
+    checker.check(cbm.image_check(good), "CRC-32 of a packed image")
+    for _ in range(20):
+        bad = bytearray(good)
+        position = int(rng.integers(0, 1008 * 8))
+        bad[position // 8] ^= 1 << (position % 8)
+        checker.check(not cbm.image_check(bad), f"CRC-32 misses flipped bit {position}")
+    checker.check(zlib.crc32(good[:1008]) == int.from_bytes(good[1008:1012], "little"),
+                  "CRC-32 field layout")
+
+    for three_bit in (False, True):
+        raw = rng.integers(0, 1024, 7)
+        table = table_image.TableSet(three_bit=three_bit, thresholds=sorted(int(v) for v in raw))
+        data = table_image.pack(table)
+        values = list(range(-512, 512, 7)) + [-512, -511, 0, 511] + list(table.thresholds)
+        mismatches = [v for v in values
+                      if cbm.quantize(data, v) != table_image.quantize(table, v)]
+        checker.check(not mismatches, f"quantizer three_bit={three_bit} at {mismatches[:4]}")
+
+
+def check_code_params(checker):
+    print("code construction against the frame generator", flush=True)
+    cases = [(a, level, False) for a in range(1, 141) for level in LEVELS] + [(32, 8, True)]
+    modes_seen = set()
+    for a, level, pbch in cases:
+        padded = 32 if pbch else max(a, 12)
+        expected_valid = padded + 24 <= 108 * level
+        got = cbm.code_params(a, level, pbch)
+        if not expected_valid:
+            checker.check(got is None, f"A={a} AL={level} should be invalid")
+            continue
+        params = cb_frames.code_params(a, level, pbch=pbch)
+        ok = (got is not None and got["N"] == params.N and got["mode"] == params.mode
+              and np.array_equal(got["frozen"], params.frozen))
+        checker.check(ok, f"code of A={a} AL={level} pbch={pbch}")
+        modes_seen.add((params.N, params.mode))
+    print("  N and modes covered:", sorted(modes_seen), flush=True)
+    checker.check(cbm.code_params(32, 4, True) is None, "PBCH below level 8 is invalid")
+
+
+def check_rate_recovery(checker):
+    print("rate recovery against the frame generator", flush=True)
+    rng = np.random.default_rng(4)
+    for a, level, pbch in [(20, 1, False), (64, 1, False), (40, 2, False), (100, 2, False),
+                           (57, 4, False), (140, 8, False), (12, 16, False), (32, 8, True)]:
+        params = cb_frames.code_params(a, level, pbch=pbch)
+        llrs = rng.integers(-128, 128, params.E)
+        llrs[:4] = -128
+        expected = cb_frames.rate_recover(llrs, params)
+        got = cbm.rate_recover(llrs, a, level, pbch)
+        checker.check(np.array_equal(got, expected), f"recovered values A={a} AL={level}")
+
+
+def check_set_choice(checker):
+    print("set choice", flush=True)
+    rng = np.random.default_rng(5)
+    for trial in range(50):
+        e = 108 * int(rng.choice(LEVELS))
+        llrs = rng.integers(-128, 128, e) // int(rng.integers(1, 16))
+        bounds = np.sort(rng.integers(0, 4096, 15))
+        total = int(np.sum(np.minimum(np.abs(llrs), 127)))
+        expected = int(np.sum(16 * total >= bounds.astype(np.int64) * e))
+        checker.check(cbm.choose_set(llrs, bounds) == expected, f"set choice trial {trial}")
+        checker.check(cbm.choose_set(llrs, bounds, True, 11) == 11, "forced set")
+
+
+def frame(rng, a, level, rnti, es_n0, scale=8.0):
+    payload = rng.integers(0, 2, a)
+    bits = cb_frames.encode(payload, rnti, level)
+    llrs = cb_frames.to_int8(cb_frames.qpsk_awgn_llrs(bits, es_n0, rng), scale)
+    return payload, bits, llrs
+
+
+def rnti_list(rng, rnti):
+    count = int(rng.integers(1, 9))
+    others = [int(v) for v in rng.choice(0x10000, 16, replace=False) if v != rnti][: count - 1]
+    position = int(rng.integers(0, count))
+    others.insert(position, rnti)
+    return others, position
+
+
+def check_decoding(checker, frames, es_n0):
+    print(f"high-SNR decoding of {frames} frames at Es/N0 {es_n0} dB", flush=True)
+    rng = np.random.default_rng(6)
+    images = {False: uniform_image(32), True: uniform_image(48, three_bit=True)}
+    cases = [(a, level) for a in DCI_SIZES for level in LEVELS if max(a, 12) + 24 <= 108 * level]
+    counts = {}
+    for index in range(frames):
+        three_bit = bool(index % 2)
+        list_size = (2, 4, 8)[index % 3]
+        if index % 10 == 9:
+            a, level, pbch, rnti = 32, 8, True, None
+            rntis, position = [], 0xF
+        else:
+            a, level = cases[int(rng.integers(0, len(cases)))]
+            pbch, rnti = False, int(rng.integers(0, 0x10000))
+            rntis, position = rnti_list(rng, rnti)
+        payload, _, llrs = frame(rng, a, level, rnti, es_n0)
+        result = cbm.decode(llrs, a, level, images[three_bit], list_size, rntis, pbch)
+        padded = 32 if pbch else max(a, 12)
+        ok = (result.status == 0 and result.rnti_index == position
+              and np.array_equal(result.payload[:a], payload)
+              and not result.payload[a:].any())
+        key = (cb_frames.code_params(a, level, pbch=pbch).mode, three_bit)
+        counts[key] = counts.get(key, 0) + 1
+        checker.check(ok, f"frame {index}: A={a} AL={level} L={list_size} 3bit={three_bit} "
+                          f"-> {result.status_name} rnti {result.rnti_index}/{position} "
+                          f"padded {padded}")
+    print("  frames per mode and index width:", dict(sorted(counts.items())), flush=True)
+
+
+def check_extremes(checker):
+    print("all-zero, saturated and noise-only candidates", flush=True)
+    rng = np.random.default_rng(7)
+    image = uniform_image(32)
+    for a, level in [(40, 1), (40, 2), (140, 4), (140, 8), (57, 16)]:
+        rnti = 0x1234
+        payload = rng.integers(0, 2, a)
+        bits = cb_frames.encode(payload, rnti, level)
+        saturated = np.where(bits == 0, 127, -128)
+        result = cbm.decode(saturated, a, level, image, 8, [rnti])
+        checker.check(result.status == 0 and np.array_equal(result.payload[:a], payload),
+                      f"saturated codeword A={a} AL={level}")
+        zero = cbm.decode(np.zeros(108 * level), a, level, image, 8, [rnti])
+        again = cbm.decode(np.zeros(108 * level), a, level, image, 8, [rnti])
+        same = (zero.status, zero.metric) == (again.status, again.metric) and \
+            np.array_equal(zero.payload, again.payload)
+        checker.check(zero.status in (0, 1, 2) and same,
+                      f"all-zero LLRs A={a} AL={level} repeatable")
+
+    # Noise only, with a false-alarm budget far above the expected rate
+    statuses = np.zeros(3, dtype=int)
+    leaves = []
+    frames = 300
+    for index in range(frames):
+        a, level = [(40, 2), (140, 8), (24, 4)][index % 3]
+        llrs = cb_frames.to_int8(cb_frames.noise_llrs(108 * level, 0.0, rng), 8.0)
+        rntis = [int(v) for v in rng.integers(0, 0x10000, 4)]
+        result = cbm.decode(llrs, a, level, image, 8, rntis)
+        statuses[result.status] += 1
+        n = cbm.code_params(a, level)["N"]
+        leaves.append(result.leaves / n)
+    print(f"  noise only: ok {statuses[0]} crc-fail {statuses[1]} early-term {statuses[2]}, "
+          f"mean leaves decoded {np.mean(leaves):.2f}", flush=True)
+    checker.check(statuses[0] <= 1, f"noise-only false alarms {statuses[0]} of {frames}")
+    checker.check(statuses[2] > frames // 2, "CRC test ends most noise-only decodes")
+
+
+def check_termination(checker):
+    print("checkpoint thresholds", flush=True)
+    rng = np.random.default_rng(8)
+    strict = uniform_image(32, termination=(0, 0, 0))
+    for a, level in [(40, 2), (140, 8)]:
+        _, _, llrs = frame(rng, a, level, 0x55, 1.0)
+        result = cbm.decode(llrs, a, level, strict, 8, [0x55])
+        n = cbm.code_params(a, level)["N"]
+        print(f"  A={a} AL={level}: {result.status_name} after {result.leaves} of {n} leaves, "
+              f"metric {result.metric}", flush=True)
+        checker.check(result.status == 2 and result.metric > 0 and result.leaves <= 3 * n // 4,
+                      f"threshold 0 stops at a checkpoint A={a} AL={level}")
+        checker.check(not result.payload.any() and result.rnti_index == 0xF,
+                      "early-terminated result carries no payload")
+
+
+def check_jobs(checker):
+    print("job records", flush=True)
+    rng = np.random.default_rng(9)
+    units = 40
+    fill = rng.integers(-20, 21, 108 * units)
+    rnti = 0xBEEF
+    payload_40 = rng.integers(0, 2, 40)
+    fill[108 * 8:108 * 12] = np.where(cb_frames.encode(payload_40, rnti, 4) == 0, 100, -100)
+    payload_pbch = rng.integers(0, 2, 32)
+    fill[108 * 16:108 * 24] = np.where(cb_frames.encode(payload_pbch, None, 8) == 0, 90, -90)
+
+    job = cbm.Job()
+    job.header0 = 0x1234 | (7 << 16) | (3 << 24)
+    job.header1 = 5 | (2 << 16)
+    job.size[0] = (1 << 31) | 40
+    job.size[1] = (1 << 31) | (1 << 8) | 32
+    job.size[2] = 60
+    job.size[3] = (1 << 31) | 140
+    job.rnti[0] = 0x0001
+    job.rnti[1] = rnti
+    job.cand[0] = 8 | (4 << 8) | (0b1011 << 16)
+    job.cand[1] = 16 | (8 << 8) | (0b0010 << 16)
+    job.cand[2] = 38 | (4 << 8) | (0b0001 << 16)
+    job.cand[3] = 0 | (1 << 8) | (0b1000 << 16)
+    job.cand[4] = 4 | (3 << 8) | (0b0100 << 16)
+
+    images = {0: uniform_image(32), 1: uniform_image(32)}
+    bounds = [16 * 40] + [4095] * 14
+    records = cbm.job_records(job, fill, units, 9, 0b11, bounds, images)
+    fields = [int.from_bytes(record, "little") for record in records]
+    status = [(value >> 32) & 0xF for value in fields]
+    # The A = 140 pair on the A = 40 frame cannot pass its CRC
+    expected = [0, 3, status[2] if status[2] in (1, 2) else 1, 0, 3, 3, 3]
+    checker.check(len(records) == 7, f"pair count {len(records)}")
+    checker.check(status == expected, f"statuses {status}, expected {expected}")
+    checker.check([(value >> 16) & 0xFF for value in fields] == list(range(7)), "pair numbers")
+    checker.check([(value >> 24) & 0xFF for value in fields] == [0, 0, 0, 1, 2, 3, 4],
+                  "candidate indices")
+    checker.check([(value >> 36) & 3 for value in fields] == [0, 1, 3, 1, 0, 3, 2], "size indices")
+    first = fields[0]
+    checker.check(first & 0xFFFF == 0x1234 and (first >> 38) & 3 == 3, "job tag and list code")
+    checker.check((first >> 44) & 0xF == 1 and (first >> 48) & 0xFFFF == rnti, "matched RNTI")
+    checker.check((first >> 80) & 0xFFFF == 9 and (first >> 108) & 0xFF == 40, "generation and A'")
+    got = [(first >> (116 + j)) & 1 for j in range(40)]
+    checker.check(got == list(payload_40), "DCI payload in the record")
+    pbch = fields[3]
+    got = [(pbch >> (116 + j)) & 1 for j in range(32)]
+    checker.check(got == list(payload_pbch) and (pbch >> 44) & 0xF == 0xF, "PBCH record")
+    checker.check(all((value >> 44) & 0xF == 0xF and value >> 64 == 0
+                      for value, s in zip(fields, status) if s == 3), "invalid records are empty")
+
+    # An unmapped chosen set reports no-table with the set and generation
+    records = cbm.job_records(job, fill, units, 9, 0b01, bounds, images)
+    value = int.from_bytes(records[0], "little")
+    checker.check((value >> 32) & 0xF == 4 and (value >> 40) & 0xF == 1
+                  and (value >> 80) & 0xFFFF == 9, "no-table record")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--frames", type=int, default=1000)
+    parser.add_argument("--es-n0", type=float, default=10.0)
+    args = parser.parse_args(argv)
+
+    checker = Checker()
+    cbm.library()
+    check_images(checker)
+    check_code_params(checker)
+    check_rate_recovery(checker)
+    check_set_choice(checker)
+    check_decoding(checker, args.frames, args.es_n0)
+    check_extremes(checker)
+    check_termination(checker)
+    check_jobs(checker)
+    print(f"{checker.passed} passed, {checker.failed} failed")
+    return 1 if checker.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
