@@ -1,0 +1,4 @@
++incdir+../../../rtl/include
+../../../rtl/pkg/cb_pkg.sv
+../../../rtl/top/cb_out.sv
+cb_out_tb.sv
