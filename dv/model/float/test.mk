@@ -22,4 +22,8 @@ model-agree: $(FLOAT_LIB)
 	@echo "test: float model against the py3gpp decoder on 500 frames"
 	CB_FLOAT_LIB=$(abspath $(FLOAT_LIB)) $(PYTHON) dv/model/float/agree_py3gpp.py --frames 500
 
-TESTS += gen-check float-check model-agree
+tables-check:
+	@echo "test: table images"
+	$(PYTHON) tables/test_tables.py
+
+TESTS += gen-check float-check model-agree tables-check

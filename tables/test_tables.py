@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+"""Table image checks"""
+
+import sys
+import tempfile
+from pathlib import Path
+
+import numpy as np
+
+TABLES_DIR = Path(__file__).resolve().parent
+sys.path.insert(0, str(TABLES_DIR))
+sys.path.insert(0, str(TABLES_DIR.parent / "dv" / "gen"))
+
+import cb_frames as frames  # noqa: E402
+import gen_tables  # noqa: E402
+import image  # noqa: E402
+
+IMAGES = TABLES_DIR / "images"
+KINDS = ("uniform4", "uniform3", "ib4", "ib3")
+
+results = {"passed": 0, "failed": 0}
+
+
+def check(name, condition, detail=""):
+    if condition:
+        results["passed"] += 1
+        print(f"PASS {name}")
+    else:
+        results["failed"] += 1
+        print(f"FAIL {name} {detail}")
+
+
+def bit(data, beat, position):
+    return (data[16 * beat + position // 8] >> (position % 8)) & 1
+
+
+def test_layout():
+    # Place single fields and find them at their documented bits
+    table_set = image.TableSet(three_bit=True)
+    table_set.thresholds = [0, 0, 0x3FF, 0, 0, 0, 0]
+    table_set.metric = [0, 0, 0, 0, 0, 0, 0, 0x21]
+    table_set.termination = [0, 0x8001, 0]
+    table_set.f[4, 2, 5] = 0b101
+    table_set.g[8, 1, 7, 3] = 0b1001
+    data = image.pack(table_set)
+
+    ok = bit(data, 0, 0) == 1
+    ok &= all(bit(data, 0, 36 + i) == 1 for i in range(10))
+    ok &= bit(data, 0, 35) == 0 and bit(data, 0, 46) == 0
+    ok &= [bit(data, 1, 42 + i) for i in range(6)] == [1, 0, 0, 0, 0, 1]
+    ok &= [bit(data, 1, 64 + i) for i in range(16)] == [1] + [0] * 14 + [1]
+    f_bit = 3 * (8 * 2 + 5)
+    ok &= [bit(data, 2 + 6 * 4 + f_bit // 128, f_bit % 128 + i) for i in range(3)] == [1, 0, 1]
+    g_bit = 192 + 4 * (64 + 8 * 7 + 3)
+    beat = 2 + 6 * 8 + g_bit // 128
+    ok &= [bit(data, beat, g_bit % 128 + i) for i in range(4)] == [1, 0, 0, 1]
+    ones = sum(bin(byte).count("1") for byte in data[: image.CRC_BYTE])
+    check("fields sit at their documented bits", ok and ones == 1 + 10 + 2 + 2 + 2 + 2)
+
+
+def test_round_trip(rng):
+    table_set = image.TableSet(three_bit=False)
+    table_set.thresholds = sorted(int(x) for x in rng.integers(0, 1024, 7))
+    table_set.metric = [int(x) for x in rng.integers(0, 64, 8)]
+    table_set.termination = [int(x) for x in rng.integers(0, 1 << 16, 3)]
+    table_set.f = rng.integers(0, 8, (9, 8, 8))
+    table_set.g = rng.integers(0, 16, (9, 2, 8, 8))
+    parsed = image.parse(image.pack(table_set))
+    same = (parsed.thresholds == table_set.thresholds and parsed.metric == table_set.metric
+            and parsed.termination == table_set.termination
+            and np.array_equal(parsed.f, table_set.f) and np.array_equal(parsed.g, table_set.g)
+            and not parsed.three_bit)
+    check("pack and parse round trip", same)
+
+
+def test_crc(rng):
+    data = bytearray(image.pack(image.TableSet()))
+    check("fresh image passes its CRC", image.crc_ok(bytes(data)))
+    caught = 0
+    for position in rng.integers(0, 1024 * 8, 200):
+        corrupt = bytearray(data)
+        corrupt[position // 8] ^= 1 << (position % 8)
+        inside = position // 8 < image.CRC_BYTE + 4
+        caught += int(image.crc_ok(bytes(corrupt)) != inside)
+    check("single-bit errors in CRC-covered bytes are caught", caught == 200)
+    data[100] ^= 1
+    try:
+        image.parse(bytes(data))
+    except ValueError:
+        check("parse rejects a bad CRC", True)
+    else:
+        check("parse rejects a bad CRC", False)
+
+
+def reserved_bits_clear(data):
+    word = int.from_bytes(data, "little")
+    mask = ((1 << 16) - 2) | (((1 << 128) - 1) ^ ((1 << 86) - 1))
+    mask |= (((1 << 128) - 1) ^ ((1 << 96) - 1)) << 128
+    for stage in range(image.STAGES):
+        mask |= (((1 << 64) - 1) << 704) << (256 + 768 * stage)
+    mask |= ((1 << (7 * 128)) - 1) << (56 * 128)
+    mask |= (((1 << 128) - 1) ^ ((1 << 32) - 1)) << (63 * 128)
+    return word & mask == 0
+
+
+def test_committed_images():
+    # Regenerate and compare byte for byte
+    with tempfile.TemporaryDirectory() as scratch:
+        gen_tables.generate(scratch, report=lambda text: None)
+        fresh = Path(scratch)
+        names = sorted(path.name for path in fresh.iterdir())
+        stale = [name for name in names
+                 if not (IMAGES / name).exists()
+                 or (IMAGES / name).read_bytes() != (fresh / name).read_bytes()]
+    check("committed images equal the generator output", not stale, f"stale={stale[:4]}")
+
+    problems = []
+    for kind in KINDS:
+        for index in range(gen_tables.SET_COUNT):
+            path = IMAGES / f"{kind}_{index:02d}.bin"
+            data = path.read_bytes()
+            table_set = image.parse(data)
+            three_bit = kind.endswith("3")
+            used = table_set.thresholds[: 3 if three_bit else 7]
+            if table_set.three_bit != three_bit:
+                problems.append(f"{path.name} mode")
+            if any(later < earlier for earlier, later in zip(used, used[1:])) or used[0] < 1:
+                problems.append(f"{path.name} thresholds")
+            if table_set.termination != [image.DISABLED_TERMINATION] * 3:
+                problems.append(f"{path.name} termination")
+            if not reserved_bits_clear(data):
+                problems.append(f"{path.name} reserved bits")
+    check("every image parses with sane fields", not problems, str(problems[:4]))
+
+    codes = [int(line) for line in (IMAGES / "boundaries.txt").read_text().split()]
+    check("15 ascending 12-bit boundaries", len(codes) == 15 and codes == sorted(codes)
+          and 0 < codes[0] and codes[-1] < 4096)
+
+
+def quantize(table_set, values):
+    count = 3 if table_set.three_bit else 7
+    thresholds = np.asarray(table_set.thresholds[:count])
+    magnitude = (np.abs(values)[:, None] >= thresholds[None, :]).sum(1)
+    return np.where(values < 0, 8, 0) | magnitude
+
+
+def lut_sc_decode(table_set, values, params):
+    """Successive cancellation on 4-bit indices through the image tables"""
+    u = np.zeros(params.N, dtype=np.int64)
+
+    def clamp(magnitude):
+        return np.minimum(magnitude, 3) if table_set.three_bit else magnitude
+
+    def node(level, base, indices):
+        if level == 0:
+            u[base] = 0 if params.frozen[base] else int(indices[0] >> 3)
+            return u[base : base + 1].copy()
+        half = 1 << (level - 1)
+        a, b = indices[:half], indices[half:]
+        magnitude_a, magnitude_b = clamp(a & 7), clamp(b & 7)
+        left_in = ((a ^ b) & 8) | clamp(table_set.f[level - 1][magnitude_a, magnitude_b])
+        left = node(level - 1, base, left_in)
+        agree = (((a >> 3) ^ left) == (b >> 3)).astype(np.int64)
+        entry = table_set.g[level - 1][agree, magnitude_a, magnitude_b]
+        right_in = (((b >> 3) ^ (entry >> 3)) << 3) | clamp(entry & 7)
+        right = node(level - 1, base + half, right_in)
+        return np.concatenate([left ^ right, right])
+
+    node(params.n, 0, quantize(table_set, values))
+    c = np.zeros(params.K, dtype=np.int64)
+    c[params.interleaver] = u[params.info_positions]
+    return c
+
+
+def choose_set(llrs, codes):
+    mean_sum = int(np.abs(llrs).sum())
+    return sum(1 for code in codes if 16 * mean_sum >= code * llrs.size)
+
+
+def test_decoding(rng):
+    # Noiseless frames through every image
+    failures = []
+    for size, level in ((40, 1), (12, 2), (140, 8)):
+        params = frames.code_params(size, level)
+        payload = rng.integers(0, 2, size)
+        values = frames.rate_recover(127 * (1 - 2 * frames.encode(payload, 0x2222, level)), params)
+        for kind in KINDS:
+            for index in range(gen_tables.SET_COUNT):
+                table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+                if not np.array_equal(lut_sc_decode(table_set, values, params)[:size], payload):
+                    failures.append(f"{kind}_{index:02d} {params.mode}")
+    check("noiseless frames decode through every image", not failures, str(failures[:4]))
+
+    # Noisy frames with the set picked from the mean magnitude
+    codes = [int(line) for line in (IMAGES / "boundaries.txt").read_text().split()]
+    params = frames.code_params(40, 4)
+    errors = {kind: 0 for kind in KINDS}
+    for _ in range(60):
+        payload = rng.integers(0, 2, 40)
+        llrs = frames.to_int8(frames.qpsk_awgn_llrs(frames.encode(payload, 0x3333, 4), -1.0, rng), 8.0)
+        values = frames.rate_recover(llrs, params)
+        index = choose_set(llrs, codes)
+        for kind in KINDS:
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            errors[kind] += int(not np.array_equal(lut_sc_decode(table_set, values, params)[:40],
+                                                   payload))
+    print(f"  SC block errors over 60 frames at Es/N0 = -1 dB: {errors}")
+    check("4-bit sets decode at -1 dB", errors["uniform4"] <= 2 and errors["ib4"] <= 2,
+          str(errors))
+    check("3-bit sets decode at -1 dB", errors["uniform3"] <= 8 and errors["ib3"] <= 4,
+          str(errors))
+
+
+def main():
+    rng = np.random.default_rng(31)
+    print("Checking table images")
+    test_layout()
+    test_round_trip(rng)
+    test_crc(rng)
+    test_committed_images()
+    test_decoding(rng)
+    print(f"{results['passed']} passed, {results['failed']} failed")
+    return 1 if results["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
