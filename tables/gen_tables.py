@@ -50,7 +50,7 @@ def llr_mean_for(mean_magnitude):
     low, high = 1e-4, 200.0
     for _ in range(60):
         middle = math.sqrt(low * high)
-        if np.dot(value_pmf(middle), np.abs(values)) < mean_magnitude:
+        if (value_pmf(middle) * np.abs(values)).sum() < mean_magnitude:
             low = middle
         else:
             high = middle
