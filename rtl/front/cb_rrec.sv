@@ -1,0 +1,366 @@
+// Candidate gather and rate recovery
+
+`include "cb_assert.svh"
+
+module cb_rrec
+  import cb_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // pair start
+    input  logic                                 start_i,
+    input  logic                                 slot_i,
+    input  logic     [      UnitW-1:0]           first_unit_i,
+    input  logic     [            2:0]           al_log2_i,
+    input  logic     [            3:0]           n_log2_i,
+    input  rm_mode_e                             rm_mode_i,
+    output logic                                 busy_o,
+    output logic                                 stored_o,
+    // LLR gather port
+    output logic                                 gather_req_o,
+    input  logic                                 gather_gnt_i,
+    output logic                                 gather_slot_o,
+    output logic     [      UnitW-1:0]           gather_unit_o,
+    output logic     [            2:0]           gather_beat_o,
+    input  logic                                 gather_rvalid_i,
+    input  logic     [   LlrBeatW-1:0]           gather_rdata_i,
+    output logic                                 gather_done_o,
+    output logic                                 gather_done_slot_o,
+    // beats for the statistics
+    output logic                                 beat_valid_o,
+    output logic     [LlrsPerBeat-1:0][     7:0] beat_llr_o,
+    // d-domain readout
+    input  logic                                 rd_valid_i,
+    input  logic     [            3:0]           rd_row_i,
+    output logic                                 rd_valid_o,
+    output logic     [    PeWidth-1:0][RecW-1:0] rd_data_o
+);
+
+  localparam int unsigned Lanes = LlrsPerBeat;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned StoreRows = MaxN / Lanes;
+  localparam int unsigned StoreRowW = $clog2(StoreRows);
+  localparam int unsigned PosW = LogMaxN;
+  localparam int unsigned AlUnitW = 5;
+  localparam int unsigned LastBeat = BeatsPerUnit - 1;
+  localparam int unsigned LastBeatLlrs = LlrsPerUnit - LastBeat * LlrsPerBeat;
+  localparam int unsigned MinLog2N = 5;
+  localparam int unsigned ReadRows = (MaxN / PeWidth) * 2 - 1;
+  localparam int unsigned SubBlocks = 32;
+  localparam logic signed [RecW-1:0] ShortenedValue = RecW'(511);
+
+  typedef logic [PeWidth-1:0][PosW-1:0] source_row_t;
+  typedef source_row_t [ReadRows-1:0] source_table_t;
+
+  // Map d position 32r+i to its y position for every N, so that the readout is a
+  // constant selection per (N, row) and never a search over the store.
+  function automatic source_table_t build_source_table();
+    source_table_t       table_value;
+    logic          [4:0] inverse     [SubBlocks];
+    int unsigned         block;
+    int unsigned         position;
+    int unsigned         read_row;
+    for (int unsigned i = 0; i < SubBlocks; i++) begin
+      inverse[cb_rom_pkg::SUBBLOCK_PERM[i]] = 5'(i);
+    end
+    for (int unsigned log2 = MinLog2N; log2 <= LogMaxN; log2++) begin
+      block = 1 << (log2 - MinLog2N);
+      for (int unsigned row = 0; row < block; row++) begin
+        read_row = block - 1 + row;
+        for (int unsigned i = 0; i < PeWidth; i++) begin
+          position = PeWidth * row + i;
+          table_value[read_row][i] = PosW'(int'(inverse[position>>(log2-MinLog2N)]) * block
+                                           + (position & (block - 1)));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam source_table_t SourceTable = build_source_table();
+
+  // Pair parameters
+  logic                                              slot_q;
+  logic     [    UnitW-1:0]                          first_unit_q;
+  logic     [          2:0]                          al_log2_q;
+  logic     [          3:0]                          n_log2_q;
+  rm_mode_e                                          rm_mode_q;
+  logic     [  AlUnitW-1:0]                          last_unit;
+  logic     [StoreRowW-1:0]                          row_mask;
+
+  // Requests and responses
+  logic                                              req_active_q;
+  logic     [  AlUnitW-1:0]                          req_unit_q;
+  logic     [          2:0]                          req_beat_q;
+  logic                                              resp_active_q;
+  logic     [  AlUnitW-1:0]                          resp_unit_q;
+  logic     [          2:0]                          resp_beat_q;
+  logic     [     PosW-1:0]                          resp_pos_q;
+  logic                                              resp_last;
+  logic     [      LaneW:0]                          resp_count;
+  logic     [     PosW-1:0]                          start_pos;
+
+  // Accumulate stage
+  logic                                              acc_valid_q;
+  logic                                              acc_last_q;
+  logic     [    Lanes-1:0][          7:0]           acc_llr_q;
+  logic     [      LaneW:0]                          acc_count_q;
+  logic     [     PosW-1:0]                          acc_pos_q;
+  logic     [    LaneW-1:0]                          first_lane;
+  logic     [StoreRowW-1:0]                          first_row;
+  logic     [StoreRowW-1:0]                          next_row;
+  logic     [    Lanes-1:0]                          lane_we;
+  logic     [    Lanes-1:0][StoreRowW-1:0]           lane_row;
+  logic     [    Lanes-1:0][     RecW-1:0]           lane_sum;
+
+  // Store
+  logic     [StoreRows-1:0][    Lanes-1:0][RecW-1:0] value_q;
+  logic     [StoreRows-1:0][    Lanes-1:0]           written_q;
+  logic                                              stored_q;
+
+  // Readout
+  logic     [     MaxN-1:0][     RecW-1:0]           entry_value;
+  logic     [  PeWidth-1:0][     RecW-1:0]           read_data;
+  logic     [  PeWidth-1:0][     RecW-1:0]           rd_data_q;
+  logic                                              rd_valid_q;
+
+  // Latch the pair
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q       <= 1'b0;
+      first_unit_q <= '0;
+      al_log2_q    <= '0;
+      n_log2_q     <= 4'(MinLog2N);
+      rm_mode_q    <= RM_REPETITION;
+    end else if (start_i) begin
+      slot_q       <= slot_i;
+      first_unit_q <= first_unit_i;
+      al_log2_q    <= al_log2_i;
+      n_log2_q     <= n_log2_i;
+      rm_mode_q    <= rm_mode_i;
+    end
+  end
+
+  assign last_unit = AlUnitW'((1 << al_log2_q) - 1);
+  assign row_mask  = StoreRowW'((1 << (n_log2_q - 4'(LaneW))) - 1);
+
+  // Punctured codes fill the top E positions, the others start at position 0
+  always_comb begin
+    start_pos = '0;
+    if (rm_mode_i == RM_PUNCTURE) begin
+      start_pos = PosW'((1 << n_log2_i) - (LlrsPerUnit << al_log2_i));
+    end
+  end
+
+  // Issue one beat request per grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_active_q <= 1'b0;
+      req_unit_q   <= '0;
+      req_beat_q   <= '0;
+    end else if (start_i) begin
+      req_active_q <= 1'b1;
+      req_unit_q   <= '0;
+      req_beat_q   <= '0;
+    end else if (gather_req_o && gather_gnt_i) begin
+      if (req_beat_q == 3'(LastBeat)) begin
+        req_beat_q <= '0;
+        req_unit_q <= req_unit_q + 1'b1;
+        if (req_unit_q == last_unit) begin
+          req_active_q <= 1'b0;
+        end
+      end else begin
+        req_beat_q <= req_beat_q + 1'b1;
+      end
+    end
+  end
+
+  assign gather_req_o = req_active_q;
+  assign gather_slot_o = slot_q;
+  assign gather_unit_o = first_unit_q + UnitW'(req_unit_q);
+  assign gather_beat_o = req_beat_q;
+
+  // Track responses and the y position of their first LLR
+  assign resp_last = (resp_unit_q == last_unit) && (resp_beat_q == 3'(LastBeat));
+  assign resp_count = (resp_beat_q == 3'(LastBeat)) ? (LaneW + 1)'(LastBeatLlrs) : (LaneW + 1)'(Lanes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_active_q <= 1'b0;
+      resp_unit_q   <= '0;
+      resp_beat_q   <= '0;
+      resp_pos_q    <= '0;
+    end else if (start_i) begin
+      resp_active_q <= 1'b1;
+      resp_unit_q   <= '0;
+      resp_beat_q   <= '0;
+      resp_pos_q    <= start_pos;
+    end else if (gather_rvalid_i) begin
+      resp_pos_q <= (resp_pos_q + PosW'(resp_count)) & PosW'((1 << n_log2_q) - 1);
+      if (resp_beat_q == 3'(LastBeat)) begin
+        resp_beat_q <= '0;
+        resp_unit_q <= resp_unit_q + 1'b1;
+      end else begin
+        resp_beat_q <= resp_beat_q + 1'b1;
+      end
+      if (resp_last) begin
+        resp_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Register each beat, with the unused bytes of the last beat cleared
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= 1'b0;
+      acc_last_q  <= 1'b0;
+      acc_count_q <= '0;
+      acc_pos_q   <= '0;
+    end else begin
+      acc_valid_q <= gather_rvalid_i;
+      acc_last_q  <= gather_rvalid_i && resp_last;
+      if (gather_rvalid_i) begin
+        acc_count_q <= resp_count;
+        acc_pos_q   <= resp_pos_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gather_rvalid_i) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        acc_llr_q[lane] <= ((LaneW + 1)'(lane) < resp_count) ? gather_rdata_i[8*lane+:8] : 8'd0;
+      end
+    end
+  end
+
+  assign beat_valid_o       = acc_valid_q;
+  assign beat_llr_o         = acc_llr_q;
+  assign gather_done_o      = acc_valid_q && acc_last_q;
+  assign gather_done_slot_o = slot_q;
+
+  // Place each LLR in its store lane. A beat covers up to 16 consecutive
+  // positions, so it touches at most two rows, the second one wrapping at N.
+  assign first_lane         = acc_pos_q[LaneW-1:0];
+  assign first_row          = acc_pos_q[PosW-1:LaneW];
+  assign next_row           = (first_row + 1'b1) & row_mask;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [LaneW-1:0] offset;
+      logic [ RecW-1:0] old_value;
+      offset = LaneW'(lane) - first_lane;
+      lane_row[lane] = (LaneW'(lane) >= first_lane) ? first_row : next_row;
+      lane_we[lane] = acc_valid_q && ((LaneW + 1)'(offset) < acc_count_q);
+      old_value = written_q[lane_row[lane]][lane] ? value_q[lane_row[lane]][lane] : '0;
+      lane_sum[lane] = old_value + {{(RecW - 8) {acc_llr_q[offset][7]}}, acc_llr_q[offset]};
+    end
+  end
+
+  // Accumulate into the store
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (lane_we[lane]) begin
+        value_q[lane_row[lane]][lane] <= lane_sum[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (start_i) begin
+      written_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (lane_we[lane]) begin
+          written_q[lane_row[lane]][lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q <= 1'b0;
+    end else if (start_i) begin
+      stored_q <= 1'b0;
+    end else if (acc_valid_q && acc_last_q) begin
+      stored_q <= 1'b1;
+    end
+  end
+
+  assign busy_o   = req_active_q || resp_active_q || acc_valid_q;
+  assign stored_o = stored_q;
+
+  // Resolve positions that no LLR reached. They are punctured (0) or
+  // shortened (+511), which the mode alone tells apart.
+  always_comb begin
+    for (int unsigned row = 0; row < StoreRows; row++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (written_q[row][lane]) begin
+          entry_value[row*Lanes+lane] = value_q[row][lane];
+        end else if (rm_mode_q == RM_SHORTEN) begin
+          entry_value[row*Lanes+lane] = ShortenedValue;
+        end else begin
+          entry_value[row*Lanes+lane] = '0;
+        end
+      end
+    end
+  end
+
+  // Read one d row
+  always_comb begin
+    read_data = '0;
+    for (int unsigned log2 = MinLog2N; log2 <= LogMaxN; log2++) begin
+      for (int unsigned row = 0; row < (1 << (log2 - MinLog2N)); row++) begin
+        if ((n_log2_q == 4'(log2)) && (rd_row_i == 4'(row))) begin
+          for (int unsigned i = 0; i < PeWidth; i++) begin
+            read_data[i] = entry_value[SourceTable[(1<<(log2-MinLog2N))-1+row][i]];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i) begin
+      rd_data_q <= read_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_valid_i;
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_data_o  = rd_data_q;
+
+  // Handshake and sequence checks
+  function automatic logic has_most_negative(input logic [LlrBeatW-1:0] beat);
+    logic found;
+    found = 1'b0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      found |= (beat[8*lane+:8] == 8'h80);
+    end
+    return found;
+  endfunction
+
+  `CB_ASSERT(StartWhenIdle, start_i |-> !busy_o)
+  `CB_ASSERT(ReadWhenStored, rd_valid_i |-> stored_q && !start_i)
+  `CB_ASSERT(ReadRowInRange, rd_valid_i |-> (32'(rd_row_i) << MinLog2N) < (32'd1 << n_log2_q))
+  `CB_ASSERT(RequestHeld, gather_req_o && !gather_gnt_i |=> gather_req_o && $stable(gather_unit_o)
+                          && $stable(gather_beat_o))
+  `CB_ASSERT(ResponseExpected, gather_rvalid_i |-> resp_active_q && !start_i)
+  `CB_ASSERT(
+      PunctureFitsN,
+      start_i && (rm_mode_i != RM_REPETITION) |-> (LlrsPerUnit << al_log2_i) < (32'd1 << n_log2_i))
+  `CB_ASSERT(RepetitionFitsValue, start_i |-> (LlrsPerUnit << al_log2_i) <= (32'd4 << n_log2_i))
+  `CB_ASSERT(NoMostNegative, gather_rvalid_i |-> !has_most_negative(gather_rdata_i))
+  `CB_ASSERT_KNOWN(RequestKnown, gather_req_o)
+
+endmodule
