@@ -1,0 +1,218 @@
+// Index memory with lazy copy
+
+`include "cb_assert.svh"
+
+module cb_pe_imem
+  import cb_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // parent rows of the current operation
+    input  logic [     3:0]                           rd_level_i,
+    input  logic [     3:0]                           chunk_i,
+    input  logic [MaxL-1:0]                           rd_check_i,
+    output logic [MaxL-1:0][ PeWidth-1:0][IndexW-1:0] a_o,
+    output logic [MaxL-1:0][ PeWidth-1:0][IndexW-1:0] b_o,
+    // child rows into each path's own copy
+    input  logic [MaxL-1:0]                           wr_en_i,
+    input  logic [     3:0]                           wr_level_i,
+    input  logic [MaxL-1:0][ PeWidth-1:0][IndexW-1:0] wr_data_i,
+    // pointers
+    input  logic                                      ptr_reset_i,
+    input  logic                                      fork_valid_i,
+    input  logic [MaxL-1:0][PathIdxW-1:0]             fork_parent_i
+);
+
+  // Level 0 is only ever a result, so the memory holds levels 1 to 8
+  localparam int unsigned NumLevels = LogMaxN - 1;
+  localparam int unsigned MaxRows = (1 << (NumLevels - 5));
+
+  typedef logic [PeWidth-1:0][IndexW-1:0] row_t;
+
+  logic [     MaxL-1:0][NumLevels-1:0][PathIdxW-1:0] ptr_d;
+  logic [     MaxL-1:0][NumLevels-1:0][PathIdxW-1:0] ptr_q;
+
+  row_t [     MaxL-1:0][NumLevels-1:0]               level_a;
+  row_t [     MaxL-1:0][NumLevels-1:0]               level_b;
+  row_t [     MaxL-1:0]                              copy_a;
+  row_t [     MaxL-1:0]                              copy_b;
+  logic [NumLevels-1:0]                              rd_sel;
+  logic [NumLevels-1:0]                              wr_sel;
+  logic [     MaxL-1:0][ PathIdxW-1:0]               rd_ptr;
+
+  // Decode levels
+  for (genvar level = 1; level <= NumLevels; level++) begin : g_sel
+    assign rd_sel[level-1] = (rd_level_i == 4'(level));
+    assign wr_sel[level-1] = (wr_level_i == 4'(level));
+  end
+
+  // Store one copy per path and level
+  for (genvar copy = 0; copy < MaxL; copy++) begin : g_copy
+    for (genvar level = 1; level <= NumLevels; level++) begin : g_level
+      localparam int unsigned Entries = 1 << level;
+      localparam int unsigned RowEntries = (Entries < PeWidth) ? Entries : PeWidth;
+      localparam int unsigned Rows = Entries / RowEntries;
+
+      logic [Rows-1:0][RowEntries-1:0][IndexW-1:0] data_q;
+
+      if (Rows == 1) begin : g_single
+        always_ff @(posedge clk_i) begin
+          if (wr_en_i[copy] && wr_sel[level-1]) begin
+            data_q[0] <= wr_data_i[copy][RowEntries-1:0];
+          end
+        end
+
+        // Split the block into its halves
+        always_comb begin
+          level_a[copy][level-1] = '0;
+          level_b[copy][level-1] = '0;
+          level_a[copy][level-1][RowEntries/2-1:0] = data_q[0][RowEntries/2-1:0];
+          level_b[copy][level-1][RowEntries/2-1:0] = data_q[0][RowEntries-1:RowEntries/2];
+        end
+      end else begin : g_multi
+        localparam int unsigned RowW = $clog2(Rows);
+        localparam int unsigned Half = Rows / 2;
+
+        always_ff @(posedge clk_i) begin
+          if (wr_en_i[copy] && wr_sel[level-1]) begin
+            data_q[chunk_i[RowW-1:0]] <= wr_data_i[copy];
+          end
+        end
+
+        // Pick chunk rows of both halves
+        if (Half == 1) begin : g_pair
+          assign level_a[copy][level-1] = data_q[0];
+          assign level_b[copy][level-1] = data_q[1];
+        end else begin : g_chunked
+          assign level_a[copy][level-1] = data_q[chunk_i[RowW-2:0]];
+          assign level_b[copy][level-1] = data_q[{1'b1, chunk_i[RowW-2:0]}];
+        end
+      end
+    end
+
+    // Select the parent level of each copy
+    always_comb begin
+      copy_a[copy] = '0;
+      copy_b[copy] = '0;
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        if (rd_sel[level]) begin
+          copy_a[copy] = level_a[copy][level];
+          copy_b[copy] = level_b[copy][level];
+        end
+      end
+    end
+  end
+
+  // Follow each path's pointer
+  for (genvar path = 0; path < MaxL; path++) begin : g_read
+    always_comb begin
+      rd_ptr[path] = PathIdxW'(path);
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        if (rd_sel[level]) begin
+          rd_ptr[path] = ptr_q[path][level];
+        end
+      end
+    end
+
+    assign a_o[path] = copy_a[rd_ptr[path]];
+    assign b_o[path] = copy_b[rd_ptr[path]];
+  end
+
+  // Update pointers
+  always_comb begin
+    for (int unsigned path = 0; path < MaxL; path++) begin
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        ptr_d[path][level] = ptr_q[path][level];
+        if (ptr_reset_i || (wr_en_i[path] && wr_sel[level])) begin
+          ptr_d[path][level] = PathIdxW'(path);
+        end else if (fork_valid_i) begin
+          ptr_d[path][level] = ptr_q[fork_parent_i[path]][level];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned path = 0; path < MaxL; path++) begin
+        for (int unsigned level = 0; level < NumLevels; level++) begin
+          ptr_q[path][level] <= PathIdxW'(path);
+        end
+      end
+    end else begin
+      ptr_q <= ptr_d;
+    end
+  end
+
+`ifndef CB_ASSERT_OFF
+  // Track rows written since the decode started, and pointers whose copy
+  // has been overwritten by its owner since the pointer was taken. A read
+  // through either would see data of another node.
+  logic [     MaxL-1:0][NumLevels-1:0][MaxRows-1:0] written_d;
+  logic [     MaxL-1:0][NumLevels-1:0][MaxRows-1:0] written_q;
+  logic [     MaxL-1:0][NumLevels-1:0]              stale_d;
+  logic [     MaxL-1:0][NumLevels-1:0]              stale_q;
+  logic [     MaxL-1:0]                             read_live;
+  logic [NumLevels-1:0]                             wr_level_active;
+
+  always_comb begin
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      wr_level_active[level] = (|wr_en_i) && wr_sel[level];
+    end
+  end
+
+  always_comb begin
+    written_d = ptr_reset_i ? '0 : written_q;
+    stale_d   = stale_q;
+    for (int unsigned path = 0; path < MaxL; path++) begin
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        if (ptr_reset_i) begin
+          stale_d[path][level] = 1'b0;
+        end else if (fork_valid_i) begin
+          stale_d[path][level] = stale_q[fork_parent_i[path]][level];
+        end
+        if (wr_en_i[path] && wr_sel[level]) begin
+          stale_d[path][level] = 1'b0;
+          written_d[path][level][(level>=5)?32'(chunk_i) : 0] = 1'b1;
+        end else if (wr_level_active[level] && wr_en_i[ptr_q[path][level]]) begin
+          stale_d[path][level] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      stale_q   <= '0;
+    end else begin
+      written_q <= written_d;
+      stale_q   <= stale_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned path = 0; path < MaxL; path++) begin
+      read_live[path] = 1'b1;
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        if (rd_check_i[path] && rd_sel[level]) begin
+          if (level >= 5) begin
+            read_live[path] = !stale_q[path][level]
+                && written_q[rd_ptr[path]][level][32'(chunk_i)]
+                && written_q[rd_ptr[path]][level][(1 << (level - 5)) + 32'(chunk_i)];
+          end else begin
+            read_live[path] = !stale_q[path][level] && written_q[rd_ptr[path]][level][0];
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  `CB_ASSERT(NoForkWithReset, !(fork_valid_i && ptr_reset_i))
+  `CB_ASSERT(NoForkWithWrite, !(fork_valid_i && (|wr_en_i)))
+  `CB_ASSERT(ReadsLiveCopy, &read_live)
+  `CB_ASSERT_KNOWN(PointersKnown, ptr_q)
+  `CB_ASSERT_INIT(RowsCoverTopLevel, MaxRows * PeWidth == (1 << NumLevels))
+
+endmodule
