@@ -1,0 +1,380 @@
+// Code plan unit test
+
+module cb_plan_tb;
+
+  import cb_pkg::*;
+
+  localparam int unsigned MaxPlanNodes = 64;
+  localparam int unsigned BuildBudget = 600;
+  localparam int unsigned ReuseCycles = 2;
+  localparam int unsigned Repeats = 120;
+  localparam int unsigned TimeoutCycles = 2000;
+
+  typedef struct {
+    int unsigned a_len;
+    int unsigned pbch;
+    int unsigned al_log2;
+    int unsigned n_log2;
+    int unsigned rm_mode;
+    int unsigned k;
+    int unsigned num_nodes;
+    int unsigned cls[MaxPlanNodes];
+    int unsigned level[MaxPlanNodes];
+    int unsigned chk[MaxPlanNodes];
+    int unsigned is_crc[MaxK];
+    int unsigned pos[MaxK];
+    int unsigned col[MaxK];
+  } plan_t;
+
+  logic clk;
+  logic rst_n;
+  logic prep_valid;
+  logic prep_ready;
+  logic [7:0] prep_a_len;
+  logic prep_pbch;
+  logic [2:0] prep_al_log2;
+  logic idle_ready;
+  logic swap;
+  logic [3:0] n_log2;
+  rm_mode_e rm_mode;
+  logic [KW-1:0] k;
+  logic [7:0] a_len;
+  logic pbch;
+  logic [NodeIdxW:0] num_nodes;
+  logic [NodeIdxW-1:0] node_addr;
+  node_t node;
+  info_t [MaxK-1:0] info;
+
+  plan_t plans[$];
+  int active_plan;
+  int recent[2];
+  int unsigned errors;
+  int unsigned checked;
+  int unsigned fresh_builds;
+  int unsigned reused;
+  int unsigned worst_cycles;
+  int unsigned cycle;
+
+  cb_plan u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .prep_valid_i  (prep_valid),
+      .prep_ready_o  (prep_ready),
+      .prep_a_len_i  (prep_a_len),
+      .prep_pbch_i   (prep_pbch),
+      .prep_al_log2_i(prep_al_log2),
+      .idle_ready_o  (idle_ready),
+      .swap_i        (swap),
+      .n_log2_o      (n_log2),
+      .rm_mode_o     (rm_mode),
+      .k_o           (k),
+      .a_len_o       (a_len),
+      .pbch_o        (pbch),
+      .num_nodes_o   (num_nodes),
+      .node_addr_i   (node_addr),
+      .node_o        (node),
+      .info_o        (info)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void error(input string text);
+    errors++;
+    if (errors <= 20) $error("%s", text);
+  endfunction
+
+  // Read the plans written by plan_ref.py
+  task automatic load_plans(input string path);
+    int fd;
+    int count;
+    int fields;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    fields = $fscanf(fd, "%d\n", count);
+    if (fields != 1 || count <= 0) $fatal(1, "bad plan count in %s", path);
+    for (int index = 0; index < count; index++) begin
+      plan_t p;
+      fields = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d\n",
+          p.a_len,
+          p.pbch,
+          p.al_log2,
+          p.n_log2,
+          p.rm_mode,
+          p.k,
+          p.num_nodes
+      );
+      if (fields != 7) $fatal(1, "bad header of plan %0d", index);
+      if (p.num_nodes > MaxPlanNodes || p.k > MaxK) $fatal(1, "plan %0d too large", index);
+      for (int node_index = 0; node_index < p.num_nodes; node_index++) begin
+        fields =
+            $fscanf(fd, "%d %d %d\n", p.cls[node_index], p.level[node_index], p.chk[node_index]);
+        if (fields != 3) $fatal(1, "bad node %0d of plan %0d", node_index, index);
+      end
+      for (int bit_index = 0; bit_index < p.k; bit_index++) begin
+        fields = $fscanf(fd, "%d %d %h\n", p.is_crc[bit_index], p.pos[bit_index], p.col[bit_index]);
+        if (fields != 3) $fatal(1, "bad info entry %0d of plan %0d", bit_index, index);
+      end
+      plans.push_back(p);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic string name(input int index);
+    return $sformatf("A'=%0d pbch=%0d AL=%0d", plans[index].a_len, plans[index].pbch,
+                     1 << plans[index].al_log2);
+  endfunction
+
+  function automatic bit same_code(input int left, input int right);
+    if (left < 0 || right < 0) return 1'b0;
+    return plans[left].a_len == plans[right].a_len && plans[left].pbch == plans[right].pbch
+        && plans[left].al_log2 == plans[right].al_log2;
+  endfunction
+
+  // Offer a code and return the cycles from acceptance to a ready idle plan
+  task automatic prepare(input int index, output int unsigned cycles);
+    int unsigned start;
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+    prep_valid <= 1'b1;
+    prep_a_len <= 8'(plans[index].a_len);
+    prep_pbch <= 1'(plans[index].pbch);
+    prep_al_log2 <= 3'(plans[index].al_log2);
+    do @(posedge clk); while (!prep_ready);
+    start = cycle;
+    prep_valid <= 1'b0;
+    prep_a_len <= 8'($urandom);
+    prep_pbch <= 1'($urandom);
+    prep_al_log2 <= 3'($urandom);
+    do begin
+      @(posedge clk);
+      if (cycle - start > TimeoutCycles) $fatal(1, "no ready plan for %s", name(index));
+    end while (!idle_ready);
+    cycles = cycle - start;
+  endtask
+
+  task automatic swap_in(input int index);
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    if (!idle_ready) error("idle plan lost its ready flag before the swap");
+    swap <= 1'b1;
+    @(posedge clk);
+    swap <= 1'b0;
+    if (!same_code(active_plan, index)) begin
+      recent[1] = recent[0];
+      recent[0] = index;
+    end
+    active_plan = index;
+  endtask
+
+  function automatic void check_info(input int index);
+    plan_t p;
+    p = plans[index];
+    if (n_log2 != 4'(p.n_log2) || rm_mode != rm_mode_e'(p.rm_mode) || k != KW'(p.k)
+        || a_len != 8'(p.a_len) || pbch != 1'(p.pbch) || num_nodes != (NodeIdxW + 1)'(p.num_nodes))
+      error($sformatf(
+            "%s: N=2^%0d mode %0d K %0d A' %0d pbch %0d nodes %0d, expected 2^%0d %0d %0d %0d %0d %0d",
+            name(
+                index
+            ),
+            n_log2,
+            rm_mode,
+            k,
+            a_len,
+            pbch,
+            num_nodes,
+            p.n_log2,
+            p.rm_mode,
+            p.k,
+            p.a_len,
+            p.pbch,
+            p.num_nodes
+            ));
+    for (int bit_index = 0; bit_index < p.k; bit_index++) begin
+      if (info[bit_index].is_crc != 1'(p.is_crc[bit_index])
+          || info[bit_index].pos != 8'(p.pos[bit_index])
+          || info[bit_index].col != CrcW'(p.col[bit_index]))
+        error($sformatf(
+              "%s: info %0d is crc %0d pos %0d col %06x, expected %0d %0d %06x",
+              name(
+                  index
+              ),
+              bit_index,
+              info[bit_index].is_crc,
+              info[bit_index].pos,
+              info[bit_index].col,
+              p.is_crc[bit_index],
+              p.pos[bit_index],
+              p.col[bit_index]
+              ));
+    end
+  endfunction
+
+  // Compare the active plan with the reference, reading the node list in order
+  task automatic check_active(input int index);
+    plan_t p;
+    p = plans[index];
+    @(posedge clk);
+    check_info(index);
+    for (int node_index = 0; node_index <= p.num_nodes; node_index++) begin
+      if (node_index < p.num_nodes) node_addr <= NodeIdxW'(node_index);
+      else node_addr <= NodeIdxW'($urandom);
+      @(posedge clk);
+      if (node_index > 0) begin
+        int unsigned last = node_index - 1;
+        if (node.cls != node_class_e'(p.cls[last]) || node.level != 4'(p.level[last])
+            || node.chk != 2'(p.chk[last]))
+          error($sformatf(
+                "%s: node %0d is class %0d level %0d chk %0d, expected %0d %0d %0d",
+                name(
+                    index
+                ),
+                last,
+                node.cls,
+                node.level,
+                node.chk,
+                p.cls[last],
+                p.level[last],
+                p.chk[last]
+                ));
+      end
+    end
+
+    // Check again, as the idle half may have been rebuilt meanwhile
+    check_info(index);
+    checked++;
+  endtask
+
+  // Offer a code while the active plan is read, then swap it in
+  task automatic step(input int index, input int current);
+    int unsigned cycles;
+    bit expect_reuse;
+    expect_reuse = same_code(index, recent[0]) || same_code(index, recent[1]);
+    fork
+      prepare(index, cycles);
+      if (current >= 0) check_active(current);
+    join
+    if (expect_reuse) begin
+      reused++;
+      if (cycles > ReuseCycles)
+        error($sformatf("%s: held plan not reused, ready after %0d cycles", name(index), cycles));
+    end else begin
+      fresh_builds++;
+      if (cycles <= ReuseCycles)
+        error($sformatf("%s: ready after %0d cycles without a build", name(index), cycles));
+      if (cycles > BuildBudget) error($sformatf("%s: build took %0d cycles", name(index), cycles));
+      if (cycles > worst_cycles) worst_cycles = cycles;
+      if (plans[index].k == MaxK && plans[index].n_log2 == LogMaxN)
+        $display(
+            "cb_plan_tb: fresh plan for %s (N = 512, K = 164) ready after %0d cycles",
+            name(
+                index
+            ),
+            cycles
+        );
+      if (plans[index].pbch != 0)
+        $display("cb_plan_tb: fresh plan for PBCH ready after %0d cycles", cycles);
+    end
+    swap_in(index);
+  endtask
+
+  // Reset in the middle of a build, then offer a code in the first cycle after it
+  task automatic reset_during_build(input int first, input int second);
+    int unsigned cycles;
+    prep_valid <= 1'b1;
+    prep_a_len <= 8'(plans[first].a_len);
+    prep_pbch <= 1'(plans[first].pbch);
+    prep_al_log2 <= 3'(plans[first].al_log2);
+    do @(posedge clk); while (!prep_ready);
+    prep_valid <= 1'b0;
+    repeat ($urandom_range(5, 60)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    prep_valid <= 1'b1;
+    prep_a_len <= 8'(plans[second].a_len);
+    prep_pbch <= 1'(plans[second].pbch);
+    prep_al_log2 <= 3'(plans[second].al_log2);
+    @(posedge clk);
+    if (!prep_ready) error("plan not free in the first cycle after reset");
+    if (idle_ready) error("idle plan ready in the first cycle after reset");
+    prep_valid <= 1'b0;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > TimeoutCycles) $fatal(1, "no ready plan after reset");
+    end while (!idle_ready);
+    if (cycles <= ReuseCycles) error("plan reused across a reset");
+    active_plan = -1;
+    recent[0]   = -1;
+    recent[1]   = -1;
+    swap_in(second);
+    check_active(second);
+  endtask
+
+  initial begin
+    string path;
+    int order[$];
+    int current;
+
+    errors = 0;
+    checked = 0;
+    fresh_builds = 0;
+    reused = 0;
+    worst_cycles = 0;
+    cycle = 0;
+    active_plan = -1;
+    recent[0] = -1;
+    recent[1] = -1;
+    rst_n = 1'b0;
+    prep_valid = 1'b0;
+    prep_a_len = '0;
+    prep_pbch = 1'b0;
+    prep_al_log2 = '0;
+    swap = 1'b0;
+    node_addr = '0;
+
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors=FILE given");
+    load_plans(path);
+    $display("cb_plan_tb: %0d reference plans from %s", plans.size(), path);
+
+    // Every code once in a shuffled order, then repeats that hit the held halves
+    for (int index = 0; index < plans.size(); index++) order.push_back(index);
+    order.shuffle();
+    for (int repeat_index = 0; repeat_index < Repeats; repeat_index++) begin
+      int position;
+      position = $urandom_range(1, order.size() - 1);
+      order.insert(position, order[position-$urandom_range(1, 2<position?2 : position)]);
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    current = -1;
+    foreach (order[position]) begin
+      step(order[position], current);
+      current = order[position];
+      if ((position + 1) % 100 == 0)
+        $display("cb_plan_tb: %0d of %0d plans done", position + 1, order.size());
+    end
+    check_active(current);
+
+    $display("cb_plan_tb: reset during a build");
+    reset_during_build(order[0], order[1]);
+    reset_during_build(order[2], order[2]);
+
+    $display(
+        "cb_plan_tb: %0d plans checked, %0d fresh builds, %0d reused, longest build %0d cycles",
+        checked, fresh_builds, reused, worst_cycles);
+    if (errors != 0) $fatal(1, "cb_plan_tb: %0d errors", errors);
+    $display("cb_plan_tb: 1 passed, 0 failed");
+    $finish;
+  end
+
+endmodule

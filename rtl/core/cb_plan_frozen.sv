@@ -1,0 +1,211 @@
+// Info set from the reliability sequence
+
+`include "cb_assert.svh"
+
+module cb_plan_frozen
+  import cb_pkg::*;
+#(
+    parameter int unsigned Lanes = 4,
+    localparam int unsigned RankW = 10,
+    localparam int unsigned NumRanks = 1 << RankW,
+    localparam int unsigned Beats = NumRanks / Lanes,
+    localparam int unsigned BeatW = $clog2(Beats),
+    localparam int unsigned LaneW = $clog2(Lanes),
+    localparam int unsigned LaneCountW = $clog2(Lanes + 1)
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                start_i,
+    input  logic     [     3:0] n_log2_i,
+    input  rm_mode_e            rm_mode_i,
+    input  logic     [     2:0] al_log2_i,
+    input  logic     [  KW-1:0] k_i,
+    output logic                done_o,
+    output logic     [MaxN-1:0] info_mask_o
+);
+
+  localparam int unsigned BlockW = 5;
+  localparam int unsigned NumBlocks = 1 << BlockW;
+  localparam int unsigned PosW = LogMaxN + 1;
+  localparam int unsigned LimitW = EW + 2;
+  localparam int unsigned CodedPerCce = LlrsPerUnit;
+
+  // Inverse of the sub-block pattern of 3GPP TS 38.212, 5.4.1.1
+  function automatic logic [NumBlocks-1:0][BlockW-1:0] subblock_inverse();
+    logic [NumBlocks-1:0][BlockW-1:0] inverse;
+    inverse = '0;
+    for (int unsigned block = 0; block < NumBlocks; block++) begin
+      inverse[cb_rom_pkg::SUBBLOCK_PERM[block]] = BlockW'(block);
+    end
+    return inverse;
+  endfunction
+
+  localparam logic [NumBlocks-1:0][BlockW-1:0] SubblockInverse = subblock_inverse();
+
+  logic busy_q;
+  logic issue_q;
+  logic [BeatW-1:0] beat_q;
+  logic fetch_valid_q;
+  logic [Lanes-1:0][RankW-1:0] fetch_index_q;
+  logic check_valid_q;
+  logic [Lanes-1:0] check_eligible_q;
+  logic [Lanes-1:0][LogMaxN-1:0] check_index_q;
+  logic [KW-1:0] count_q;
+  logic [MaxN-1:0] mask_q;
+  logic done_q;
+
+  logic [PosW-1:0] code_size;
+  logic [LimitW-1:0] coded_size;
+  logic [LimitW-1:0] code_size_x3;
+  logic [3:0] block_shift;
+  logic [LogMaxN-1:0] offset_mask;
+  logic [LimitW-1:0] punctured;
+  logic [LimitW-1:0] low_limit;
+  logic last_beat;
+  logic [Lanes-1:0] eligible;
+  logic [Lanes-1:0] take;
+  logic [LaneCountW-1:0] taken;
+
+  // Code lengths and pre-freezing limits of 3GPP TS 38.212, 5.3.1.2
+  assign code_size = PosW'(1) << n_log2_i;
+  assign coded_size = LimitW'(CodedPerCce) << al_log2_i;
+  assign code_size_x3 = LimitW'(code_size) * LimitW'(3);
+  assign block_shift = n_log2_i - 4'(BlockW);
+  assign offset_mask = LogMaxN'((code_size >> BlockW) - PosW'(1));
+  assign punctured = LimitW'(code_size) - coded_size;
+
+  // Only used while puncturing, where E < N and both terms stay positive
+  always_comb begin
+    if (coded_size << 2 >= code_size_x3) begin
+      low_limit = (code_size_x3 >> 2) - (coded_size >> 1);
+    end else begin
+      low_limit = ((LimitW'(code_size) * LimitW'(9)) >> 4) - (coded_size >> 2);
+    end
+  end
+
+  // Issue ranks from the most reliable down, until K are taken
+  assign last_beat = beat_q == BeatW'(Beats - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      issue_q <= 1'b0;
+      beat_q  <= '0;
+    end else if (start_i) begin
+      busy_q  <= 1'b1;
+      issue_q <= 1'b1;
+      beat_q  <= '0;
+    end else begin
+      if (issue_q) begin
+        beat_q <= beat_q + BeatW'(1);
+        if (last_beat || count_q >= k_i) begin
+          issue_q <= 1'b0;
+        end
+      end
+      if (done_q) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Read the sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      fetch_index_q <= '0;
+    end else begin
+      fetch_valid_q <= issue_q && !start_i;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        fetch_index_q[lane] <= cb_rom_pkg::REL_SEQ[RankW'(NumRanks-1)-{beat_q, LaneW'(lane)}];
+      end
+    end
+  end
+
+  // Drop channels beyond N and pre-frozen channels
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
+    logic [BlockW-1:0] block;
+    logic [LimitW-1:0] coded_position;
+    logic prefrozen;
+
+    // Map u index J(n) back to n, the position it is sent at
+    assign block = BlockW'(fetch_index_q[lane] >> block_shift);
+    assign coded_position = (LimitW'(SubblockInverse[block]) << block_shift)
+        | LimitW'(LogMaxN'(fetch_index_q[lane]) & offset_mask);
+
+    always_comb begin
+      unique case (rm_mode_i)
+        RM_PUNCTURE:
+        prefrozen = coded_position < punctured || LimitW'(fetch_index_q[lane]) < low_limit;
+        RM_SHORTEN: prefrozen = coded_position >= coded_size;
+        default: prefrozen = 1'b0;
+      endcase
+    end
+
+    assign eligible[lane] = fetch_index_q[lane] < RankW'(code_size) && !prefrozen;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_eligible_q <= '0;
+      check_index_q <= '0;
+    end else begin
+      check_valid_q <= fetch_valid_q && !start_i;
+      check_eligible_q <= eligible;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        check_index_q[lane] <= LogMaxN'(fetch_index_q[lane]);
+      end
+    end
+  end
+
+  // Take the eligible channels in rank order while fewer than K are taken
+  always_comb begin
+    logic [KW-1:0] running;
+    running = count_q;
+    take = '0;
+    taken = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (check_valid_q && check_eligible_q[lane] && running < k_i) begin
+        take[lane] = 1'b1;
+        taken = taken + LaneCountW'(1);
+        running = running + KW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      mask_q  <= '0;
+    end else if (start_i) begin
+      count_q <= '0;
+      mask_q  <= '0;
+    end else begin
+      count_q <= count_q + KW'(taken);
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (take[lane]) begin
+          mask_q[check_index_q[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Finish once the pipeline has drained
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= busy_q && !done_q && !start_i && !issue_q && !fetch_valid_q && !check_valid_q;
+    end
+  end
+
+  assign done_o = done_q;
+  assign info_mask_o = mask_q;
+
+  `CB_ASSERT_INIT(LanesDivideRanks, (NumRanks % Lanes) == 0 && Lanes >= 1)
+  `CB_ASSERT(CodeSizeInRange, busy_q |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
+  `CB_ASSERT(KFound, done_o |-> count_q == k_i)
+  `CB_ASSERT(NoStartWhileBusy, start_i |-> !busy_q || done_q)
+  `CB_ASSERT_KNOWN(DoneKnown, done_o)
+
+endmodule
