@@ -1,0 +1,297 @@
+// Pair sequences and expected results for the core testbench
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <map>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "cbm.h"
+
+namespace {
+
+constexpr int kNumBanks = 20;
+constexpr int kSlotUnits = 144;
+constexpr int kLlrsPerUnit = 108;
+constexpr int kPairFields = 64;
+
+enum Kind { kBank = 0, kSlot = 1, kSnap = 2, kPair = 3, kWait = 4 };
+
+struct Snapshot {
+  int generation = 0;
+  int set_valid = 0;
+  int set_bank[16] = {};
+  uint16_t boundary[15] = {};
+};
+
+struct Pair {
+  int job_tag, cand, size, list_code, pbch, a_len, al_log2, first_unit, slot, rnti_count;
+  int rnti[8];
+  int force, forced_set;
+  std::string kind;
+  Snapshot snap;
+  int number;
+  cbm_result_t expected;
+  int rnti_value;
+};
+
+struct Command {
+  Kind kind;
+  int target = 0;
+  std::vector<uint8_t> data;
+  int units = 0;
+  int pair = -1;
+};
+
+struct Stats {
+  int count = 0;
+  long total = 0;
+  int worst = 0;
+};
+
+std::vector<Command> g_commands;
+std::vector<Pair> g_pairs;
+uint8_t g_bank[kNumBanks][CBM_IMAGE_BYTES];
+int g_serial[kNumBanks];
+int8_t g_slot[2][kSlotUnits * kLlrsPerUnit];
+int g_failures = 0;
+int g_checked = 0;
+std::map<std::string, Stats> g_cycles;
+std::map<std::string, int> g_statuses;
+
+const char *kStatusNames[] = {"ok", "crc-fail", "early-term", "invalid", "no-table", "aborted", "skipped"};
+
+std::vector<uint8_t> from_hex(const std::string &text) {
+  std::vector<uint8_t> bytes(text.size() / 2);
+  for (size_t i = 0; i < bytes.size(); i++) bytes[i] = std::stoi(text.substr(2 * i, 2), nullptr, 16);
+  return bytes;
+}
+
+void expect(Pair &pair, uint8_t bank[][CBM_IMAGE_BYTES], int8_t slot[][kSlotUnits * kLlrsPerUnit]) {
+  std::vector<uint8_t> images(16 * CBM_IMAGE_BYTES, 0);
+  for (int s = 0; s < 16; s++)
+    std::memcpy(&images[s * CBM_IMAGE_BYTES], bank[pair.snap.set_bank[s]], CBM_IMAGE_BYTES);
+  uint16_t rnti[8];
+  for (int r = 0; r < 8; r++) rnti[r] = pair.rnti[r];
+  static const int list_sizes[4] = {0, 2, 4, 8};
+  cbm_decode_snapshot(&slot[pair.slot][pair.first_unit * kLlrsPerUnit], pair.a_len, pair.pbch,
+                      1 << pair.al_log2, list_sizes[pair.list_code], pair.rnti_count, rnti,
+                      images.data(), pair.snap.set_valid, pair.snap.boundary, pair.force,
+                      pair.forced_set, &pair.expected);
+  int index = pair.expected.rnti_index;
+  pair.rnti_value = index < pair.rnti_count ? pair.rnti[index] : 0;
+}
+
+void describe(const Pair &pair) {
+  std::printf("  pair %d (%s): A'=%d pbch=%d AL=%d L=%d first_unit=%d slot=%d rntis=%d [", pair.number,
+              pair.kind.c_str(), pair.a_len, pair.pbch, 1 << pair.al_log2, 2 << (pair.list_code - 1),
+              pair.first_unit, pair.slot, pair.rnti_count);
+  for (int r = 0; r < pair.rnti_count; r++) std::printf(" %04x", pair.rnti[r]);
+  std::printf(" ] force=%d/%d generation=%d set_valid=%04x\n", pair.force, pair.forced_set,
+              pair.snap.generation, pair.snap.set_valid);
+  std::printf("  set banks:");
+  for (int s = 0; s < 16; s++) std::printf(" %d", pair.snap.set_bank[s]);
+  std::printf("\n  boundaries:");
+  for (int b = 0; b < 15; b++) std::printf(" %d", pair.snap.boundary[b]);
+  std::printf("\n");
+}
+
+}  // namespace
+
+extern "C" {
+
+int cbm_tb_open(const char *path) {
+  std::ifstream input(path);
+  if (!input) {
+    std::printf("cbm_tb: cannot open %s\n", path);
+    return -1;
+  }
+
+  // Replay the sequence once to compute every expected result
+  static uint8_t bank[kNumBanks][CBM_IMAGE_BYTES];
+  static int8_t slot[2][kSlotUnits * kLlrsPerUnit];
+  std::memset(bank, 0, sizeof(bank));
+  std::memset(slot, 0, sizeof(slot));
+  Snapshot snap;
+  std::string line;
+  while (std::getline(input, line)) {
+    std::istringstream words(line);
+    std::string word;
+    words >> word;
+    Command command;
+    if (word == "bank") {
+      std::string hex;
+      command.kind = kBank;
+      words >> command.target >> hex;
+      command.data = from_hex(hex);
+      std::memcpy(bank[command.target], command.data.data(), CBM_IMAGE_BYTES);
+    } else if (word == "slot") {
+      std::string hex;
+      command.kind = kSlot;
+      words >> command.target >> command.units >> hex;
+      command.data = from_hex(hex);
+      std::memcpy(slot[command.target], command.data.data(), command.data.size());
+    } else if (word == "snap") {
+      command.kind = kSnap;
+      words >> snap.generation >> snap.set_valid;
+      for (int &b : snap.set_bank) words >> b;
+      for (uint16_t &b : snap.boundary) words >> b;
+    } else if (word == "pair") {
+      Pair pair;
+      command.kind = kPair;
+      words >> pair.job_tag >> pair.cand >> pair.size >> pair.list_code >> pair.pbch >> pair.a_len >>
+          pair.al_log2 >> pair.first_unit >> pair.slot >> pair.rnti_count;
+      for (int &r : pair.rnti) words >> r;
+      words >> pair.force >> pair.forced_set >> pair.kind;
+      pair.snap = snap;
+      pair.number = static_cast<int>(g_pairs.size());
+      expect(pair, bank, slot);
+      command.pair = pair.number;
+      g_pairs.push_back(pair);
+    } else if (word == "wait") {
+      command.kind = kWait;
+    } else {
+      continue;
+    }
+    g_commands.push_back(command);
+  }
+  std::memset(g_bank, 0, sizeof(g_bank));
+  std::memset(g_slot, 0, sizeof(g_slot));
+  std::memset(g_serial, 0, sizeof(g_serial));
+  std::printf("cbm_tb: %zu commands, %zu pairs from %s\n", g_commands.size(), g_pairs.size(), path);
+  return static_cast<int>(g_commands.size());
+}
+
+int cbm_tb_kind(int index) { return g_commands[index].kind; }
+
+int cbm_tb_target(int index) { return g_commands[index].target; }
+
+int cbm_tb_serial(int bank) { return g_serial[bank] & 0xFF; }
+
+void cbm_tb_apply(int index) {
+  const Command &command = g_commands[index];
+  if (command.kind == kBank) {
+    std::memcpy(g_bank[command.target], command.data.data(), CBM_IMAGE_BYTES);
+    g_serial[command.target]++;
+  } else if (command.kind == kSlot) {
+    std::memset(g_slot[command.target], 0, sizeof(g_slot[0]));
+    std::memcpy(g_slot[command.target], command.data.data(), command.data.size());
+  }
+}
+
+void cbm_tb_pair(int index, int *fields) {
+  const Pair &pair = g_pairs[g_commands[index].pair];
+  int *f = fields;
+  std::memset(fields, 0, kPairFields * sizeof(int));
+  *f++ = pair.number;
+  *f++ = pair.job_tag;
+  *f++ = pair.cand;
+  *f++ = pair.size;
+  *f++ = pair.list_code;
+  *f++ = pair.pbch;
+  *f++ = pair.a_len;
+  *f++ = pair.al_log2;
+  *f++ = pair.first_unit;
+  *f++ = pair.slot;
+  *f++ = pair.rnti_count;
+  for (int r = 0; r < 8; r++) *f++ = pair.rnti[r];
+  *f++ = pair.force;
+  *f++ = pair.forced_set;
+  *f++ = pair.snap.generation;
+  *f++ = pair.snap.set_valid;
+  for (int s = 0; s < 16; s++) *f++ = pair.snap.set_bank[s];
+  for (int b = 0; b < 15; b++) *f++ = pair.snap.boundary[b];
+}
+
+void cbm_tb_llr_beat(int slot, int unit, int beat, int *words) {
+  uint8_t bytes[16] = {};
+  for (int i = 0; i < 16; i++) {
+    int index = 16 * beat + i;
+    if (index >= kLlrsPerUnit || unit >= kSlotUnits) continue;
+    int8_t value = g_slot[slot & 1][unit * kLlrsPerUnit + index];
+    bytes[i] = static_cast<uint8_t>(value == -128 ? -127 : value);
+  }
+  for (int w = 0; w < 4; w++)
+    words[w] = bytes[4 * w] | bytes[4 * w + 1] << 8 | bytes[4 * w + 2] << 16 | bytes[4 * w + 3] << 24;
+}
+
+void cbm_tb_tbl_row(int bank, int row, int *words) {
+  const uint8_t *bytes = &g_bank[bank % kNumBanks][16 * (row & 63)];
+  for (int w = 0; w < 4; w++)
+    words[w] = bytes[4 * w] | bytes[4 * w + 1] << 8 | bytes[4 * w + 2] << 16 | bytes[4 * w + 3] << 24;
+}
+
+int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int metric, int set,
+                 int generation, int cycles, const int *payload) {
+  const Pair &pair = g_pairs[number];
+  const cbm_result_t &want = pair.expected;
+  int want_set = want.set;
+  int want_generation = pair.snap.generation & 0xFFFF;
+
+  bool payload_ok = true;
+  for (int j = 0; j < CBM_MAX_A; j++)
+    if (((payload[j / 32] >> (j % 32)) & 1) != want.payload[j]) payload_ok = false;
+  bool ok = status == want.status && rnti_index == want.rnti_index && rnti_value == pair.rnti_value &&
+            metric == want.metric && set == want_set && generation == want_generation && payload_ok;
+  g_checked++;
+  g_statuses[kStatusNames[want.status]]++;
+
+  // Cycle statistics of decoded pairs
+  if (want.status <= CBM_STATUS_EARLY_TERM) {
+    std::string key = pair.kind == "budget" ? "budget" : pair.kind == "noise" ? "noise" : "other";
+    Stats &stats = g_cycles[key];
+    stats.count++;
+    stats.total += cycles;
+    stats.worst = std::max(stats.worst, cycles);
+  }
+  if (ok) return 0;
+
+  g_failures++;
+  if (g_failures <= 10) {
+    std::printf("cbm_tb: MISMATCH on pair %d\n", number);
+    describe(pair);
+    std::printf("  expected: status %s rnti %x value %04x metric %d set %d generation %d\n",
+                kStatusNames[want.status], want.rnti_index, pair.rnti_value, want.metric, want_set,
+                want_generation);
+    std::printf("  got:      status %s rnti %x value %04x metric %d set %d generation %d payload %s\n",
+                status >= 0 && status < 7 ? kStatusNames[status] : "?", rnti_index, rnti_value, metric,
+                set, generation, payload_ok ? "same" : "differs");
+    if (!payload_ok) {
+      std::printf("  expected payload:");
+      for (int j = 0; j < pair.a_len; j++) std::printf("%d", want.payload[j]);
+      std::printf("\n  got payload:     ");
+      for (int j = 0; j < pair.a_len; j++) std::printf("%d", (payload[j / 32] >> (j % 32)) & 1);
+      std::printf("\n");
+    }
+  }
+  return 1;
+}
+
+int cbm_tb_summary(int budget) {
+  std::printf("cbm_tb: %d results checked, %d mismatches\n", g_checked, g_failures);
+  std::printf("cbm_tb: statuses:");
+  for (const auto &entry : g_statuses) std::printf(" %s %d", entry.first.c_str(), entry.second);
+  std::printf("\n");
+  for (const auto &entry : g_cycles) {
+    const Stats &stats = entry.second;
+    std::printf("cbm_tb: cycles of %s decodes: %d pairs, mean %.0f, worst %d\n", entry.first.c_str(),
+                stats.count, stats.count ? static_cast<double>(stats.total) / stats.count : 0.0,
+                stats.worst);
+  }
+
+  // Full decodes at N = 512, K = 164, L = 8 against the target
+  int failures = 0;
+  auto found = g_cycles.find("budget");
+  if (found != g_cycles.end() && found->second.count > 0) {
+    bool met = found->second.worst <= budget;
+    std::printf("cbm_tb: full decode N=512 K=164 L=8 worst %d cycles, target %d: %s\n",
+                found->second.worst, budget, met ? "met" : "MISSED");
+    if (!met) failures++;
+  }
+  return failures;
+}
+
+}  // extern "C"

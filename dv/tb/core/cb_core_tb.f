@@ -1,0 +1,2 @@
+-F ../../../rtl/cb_sim.f
+cb_core_tb.sv

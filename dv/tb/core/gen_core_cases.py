@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+"""Pair sequences for the decoder-core testbench"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+sys.path.insert(0, str(REPO / "dv" / "gen"))
+sys.path.insert(0, str(REPO / "dv" / "model" / "cbm"))
+sys.path.insert(0, str(REPO / "tables"))
+
+import cb_frames  # noqa: E402
+import image as table_image  # noqa: E402
+from test_cbm import uniform_image  # noqa: E402
+
+SLOT_UNITS = 144
+NUM_BANKS = 20
+LEVELS = (1, 2, 4, 8, 16)
+DCI_SIZES = (1, 11, 12, 20, 23, 24, 31, 39, 40, 41, 57, 64, 70, 84, 99, 100, 120, 139, 140)
+KINDS = ("clean", "noisy", "noise", "zero", "saturated", "random")
+
+
+def random_image(rng, three_bit):
+    """Arbitrary tables, so that every LUT entry and threshold can matter"""
+    table = table_image.TableSet(three_bit=three_bit)
+    table.thresholds = sorted(int(v) for v in rng.integers(0, 300, 7))
+    table.metric = [int(v) for v in rng.integers(0, 64, 8)]
+    table.termination = [0xFFFF] * 3
+    table.f = rng.integers(0, 8, (9, 8, 8))
+    table.g = rng.integers(0, 16, (9, 2, 8, 8))
+    return table_image.pack(table)
+
+
+def bank_images(rng):
+    """Fixed roles for the first banks, random tables for the rest"""
+    images = [
+        uniform_image(32),
+        uniform_image(48, three_bit=True),
+        uniform_image(16),
+        uniform_image(32, termination=(12, 30, 80)),
+        uniform_image(64),
+        uniform_image(24, three_bit=True, termination=(6, 20, 60)),
+    ]
+    while len(images) < NUM_BANKS:
+        images.append(random_image(rng, three_bit=len(images) % 3 == 0))
+    return images
+
+
+class Writer:
+    def __init__(self, handle):
+        self.handle = handle
+        self.pairs = 0
+
+    def line(self, *words):
+        self.handle.write(" ".join(str(word) for word in words) + "\n")
+
+    def bank(self, number, data):
+        self.line("bank", number, bytes(data).hex())
+
+    def slot(self, number, llrs):
+        units = len(llrs) // 108
+        self.line("slot", number, units, bytes(np.asarray(llrs, dtype=np.int8).tobytes()).hex())
+
+    def snapshot(self, generation, set_valid, set_bank, boundaries):
+        self.line("snap", generation, set_valid, *set_bank, *boundaries)
+
+    def pair(self, cand, size, list_size, pbch, a, level, first_unit, slot, rntis, forced, kind):
+        list_code = {2: 1, 4: 2, 8: 3}[list_size]
+        padded = 32 if pbch else max(a, 12)
+        words = list(rntis) + [0] * (8 - len(rntis))
+        self.line("pair", 0x100 + self.pairs % 0xF00, cand, size, list_code, int(pbch), padded,
+                  level.bit_length() - 1, first_unit, slot, len(rntis), *words,
+                  int(forced is not None), forced or 0, kind)
+        self.pairs += 1
+
+    def wait(self):
+        self.line("wait")
+
+
+def candidate_llrs(rng, kind, a, level, pbch, rnti):
+    e = 108 * level
+    if kind in ("clean", "noisy", "saturated"):
+        payload = rng.integers(0, 2, 32 if pbch else a)
+        bits = cb_frames.encode(payload, None if pbch else rnti, level)
+        if kind == "saturated":
+            return np.where(bits == 0, 127, -128)
+        es_n0 = 8.0 if kind == "clean" else float(rng.uniform(-3.0, 3.0))
+        return cb_frames.to_int8(cb_frames.qpsk_awgn_llrs(bits, es_n0, rng), 8.0)
+    if kind == "noise":
+        return cb_frames.to_int8(cb_frames.noise_llrs(e, float(rng.uniform(-2, 4)), rng), 8.0)
+    if kind == "zero":
+        return np.zeros(e, dtype=np.int64)
+    return rng.integers(-128, 128, e)
+
+
+def rnti_list(rng, rnti):
+    count = int(rng.integers(1, 9))
+    values = [int(v) for v in rng.integers(0, 0x10000, count)]
+    values[int(rng.integers(0, count))] = rnti
+    return values
+
+
+def valid_codes():
+    codes = [(a, level, False) for a in DCI_SIZES for level in LEVELS
+             if max(a, 12) + 24 <= 108 * level]
+    return codes + [(32, 8, True)]
+
+
+def random_phase(rng, writer, slot, pair_budget, list_sizes, budget_only=False):
+    """One slot fill with candidates and one or more sizes per candidate"""
+    fill = []
+    pairs = []
+    codes = valid_codes()
+    while len(fill) // 108 < SLOT_UNITS and len(pairs) < pair_budget:
+        if budget_only:
+            a, level, pbch = 140, int(rng.choice((8, 16))), False
+            kind = "budget"
+        else:
+            a, level, pbch = codes[int(rng.integers(0, len(codes)))]
+            kind = KINDS[int(rng.integers(0, len(KINDS)))]
+        if len(fill) // 108 + level > SLOT_UNITS:
+            break
+        rnti = int(rng.integers(0, 0x10000))
+        llrs = candidate_llrs(rng, "clean" if kind == "budget" else kind, a, level, pbch, rnti)
+        first_unit = len(fill) // 108
+        fill.extend(int(v) for v in llrs)
+
+        # Blind sizes on the same CCEs
+        sizes = [(a, pbch)]
+        if not pbch and not budget_only and rng.random() < 0.3:
+            other = int(rng.choice(DCI_SIZES))
+            if max(other, 12) + 24 <= 108 * level:
+                sizes.append((other, False))
+        for size_index, (size_a, size_pbch) in enumerate(sizes):
+            forced = None if rng.random() < 0.6 else int(rng.integers(0, 16))
+            pairs.append((len(pairs), size_index, int(rng.choice(list_sizes)), size_pbch, size_a,
+                          level, first_unit, slot, [] if size_pbch else rnti_list(rng, rnti),
+                          forced, kind))
+    writer.slot(slot, fill)
+    for pair in pairs:
+        writer.pair(*pair)
+    return len(pairs)
+
+
+def random_snapshot(rng, writer, generation, budget=False):
+    if budget:
+        writer.snapshot(generation, 0xFFFF, *[[0] * 16], [4095] * 15)
+        return
+    banks = [int(v) for v in rng.integers(0, NUM_BANKS, 16)]
+    banks[0], banks[1], banks[2], banks[3] = 0, 1, 3, 5
+    set_valid = 0xFFFF & ~(1 << int(rng.integers(4, 16)))
+    boundaries = sorted(int(v) for v in rng.integers(0, 16 * 80, 15))
+    writer.snapshot(generation, set_valid, banks, boundaries)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--pairs", type=int, default=300)
+    parser.add_argument("--budget-pairs", type=int, default=16, help="N = 512, K = 164, L = 8")
+    parser.add_argument("--output", required=True)
+    args = parser.parse_args(argv)
+
+    rng = np.random.default_rng(args.seed)
+    images = bank_images(rng)
+    with open(args.output, "w", encoding="ascii") as handle:
+        writer = Writer(handle)
+        for number, data in enumerate(images):
+            writer.bank(number, data)
+
+        # Full decodes for the cycle budget
+        slot = 1
+        random_snapshot(rng, writer, 1, budget=True)
+        while writer.pairs < args.budget_pairs:
+            slot ^= 1
+            random_phase(rng, writer, slot, args.budget_pairs - writer.pairs, (8,), budget_only=True)
+
+        # Random pairs, back to back, with a new snapshot and slot per phase
+        generation = 2
+        while writer.pairs < args.budget_pairs + args.pairs:
+            slot ^= 1
+            random_snapshot(rng, writer, generation)
+            random_phase(rng, writer, slot, int(rng.integers(4, 24)), (2, 4, 8))
+            generation += 1
+
+            # Reload a bank now and then, which must defeat the table-copy reuse
+            if rng.random() < 0.2:
+                writer.wait()
+                number = int(rng.integers(0, NUM_BANKS))
+                writer.bank(number, random_image(rng, three_bit=bool(rng.integers(0, 2))))
+        writer.wait()
+    print(f"gen_core_cases: {writer.pairs} pairs written to {args.output}", flush=True)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
