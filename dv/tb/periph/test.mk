@@ -7,3 +7,13 @@ TESTS += test-cb-out
 test-cb-out:
 	@echo "test: cb_out_tb, seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_out_tb.f,cb_out_tb,$(SEED),)
+
+TESTS += test-cb-llr-in-large test-cb-llr-in-small
+
+test-cb-llr-in-large:
+	@echo "test: cb_llr_in_tb (4 cores, 144 units), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=4 -G SlotUnits=144)
+
+test-cb-llr-in-small:
+	@echo "test: cb_llr_in_tb (1 core, 64 units), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=1 -G SlotUnits=64)

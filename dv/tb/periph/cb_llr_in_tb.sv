@@ -1,0 +1,630 @@
+// LLR ingest unit test
+
+module cb_llr_in_tb #(
+    parameter int unsigned NumCores  = 4,
+    parameter int unsigned SlotUnits = 144
+);
+  import cb_pkg::*;
+
+  localparam int unsigned SlotRows = SlotUnits * BeatsPerUnit;
+  localparam int unsigned Fills = 160;
+  localparam int unsigned WaitLimit = 150;
+  localparam int unsigned MaxCycles = 400000;
+
+  logic clk;
+  logic rst_n;
+  logic tvalid;
+  logic tready;
+  logic [LlrBeatW-1:0] tdata;
+  logic [FillTagW-1:0] tuser;
+  logic tlast;
+  logic stop;
+  logic fill_active;
+  logic [1:0] slot_full;
+  logic [1:0] slot_bound;
+  logic [1:0][FillTagW-1:0] slot_tag;
+  logic [1:0][UnitW-1:0] slot_units;
+  logic slot_older;
+  logic head_wait;
+  logic [FillTagW-1:0] head_tag;
+  logic bind_pulse;
+  logic bind_slot;
+  logic release_pulse;
+  logic release_slot;
+  logic err_overflow;
+  logic err_partial;
+  logic err_orphan;
+  logic [NumCores-1:0] gather_req;
+  logic [NumCores-1:0] gather_gnt;
+  logic [NumCores-1:0] gather_slot;
+  logic [NumCores-1:0][UnitW-1:0] gather_unit;
+  logic [NumCores-1:0][2:0] gather_beat;
+  logic [NumCores-1:0] gather_rvalid;
+  logic [LlrBeatW-1:0] gather_rdata;
+
+  cb_llr_in #(
+      .NumCores (NumCores),
+      .SlotUnits(SlotUnits)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axis_tvalid_i(tvalid),
+      .s_axis_tready_o(tready),
+      .s_axis_tdata_i (tdata),
+      .s_axis_tuser_i (tuser),
+      .s_axis_tlast_i (tlast),
+      .stop_i         (stop),
+      .fill_active_o  (fill_active),
+      .slot_full_o    (slot_full),
+      .slot_bound_o   (slot_bound),
+      .slot_tag_o     (slot_tag),
+      .slot_units_o   (slot_units),
+      .slot_older_o   (slot_older),
+      .head_wait_i    (head_wait),
+      .head_tag_i     (head_tag),
+      .bind_i         (bind_pulse),
+      .bind_slot_i    (bind_slot),
+      .release_i      (release_pulse),
+      .release_slot_i (release_slot),
+      .err_overflow_o (err_overflow),
+      .err_partial_o  (err_partial),
+      .err_orphan_o   (err_orphan),
+      .gather_req_i   (gather_req),
+      .gather_gnt_o   (gather_gnt),
+      .gather_slot_i  (gather_slot),
+      .gather_unit_i  (gather_unit),
+      .gather_beat_i  (gather_beat),
+      .gather_rvalid_o(gather_rvalid),
+      .gather_rdata_o (gather_rdata)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Fill plan
+  typedef struct {
+    logic [FillTagW-1:0] tag;
+    int unsigned beats;
+    bit has_job;
+    bit job_early;
+    bit lost_job_before;
+  } fill_t;
+
+  // Reference slot, as the interface specification describes it
+  typedef struct {
+    bit full;
+    bit bound;
+    logic [FillTagW-1:0] tag;
+    int unsigned unit_count;
+    int unsigned order;
+    logic [LlrBeatW-1:0] rows[$];
+  } slot_t;
+
+  typedef struct {
+    logic [FillTagW-1:0] tag;
+    bit lost;
+    int unsigned waited;
+  } job_t;
+
+  typedef struct {
+    logic [LlrBeatW-1:0] data;
+    int unsigned grant_cycle;
+  } read_t;
+
+  fill_t plan[$];
+  slot_t slots[2];
+  job_t queue[$];
+  job_t to_post[$];
+  bit active[2];
+  int unsigned gather_left[2];
+  int unsigned outstanding[2];
+  read_t reads[NumCores][$];
+  int latency;
+  int unsigned read_slot[NumCores][$];
+  bit completed;
+  int unsigned completed_units;
+  bit current_pending;
+  bit request_held;
+  bit beat_taken;
+  int unsigned head_waited;
+  bit posted_early;
+  int unsigned slow_host_cycles;
+
+  // Stream source state
+  bit streaming;
+  int unsigned beat_index;
+  fill_t current;
+  logic [LlrBeatW-1:0] current_rows[$];
+  int unsigned order_count;
+  int unsigned cycle;
+  int unsigned stop_cycles;
+
+  // Expected event counts
+  int unsigned expected_overflow;
+  int unsigned expected_partial;
+  int unsigned expected_orphan;
+  int unsigned seen_overflow;
+  int unsigned seen_partial;
+  int unsigned seen_orphan;
+  int unsigned fills_done;
+  int unsigned binds;
+  int unsigned gathers;
+  int unsigned errors;
+
+  task automatic fail(input string message);
+    $error("cb_llr_in_tb: %s", message);
+    errors++;
+  endtask
+
+  function automatic logic [LlrBeatW-1:0] random_beat();
+    logic [LlrBeatW-1:0] value;
+    for (int unsigned llr = 0; llr < LlrsPerBeat; llr++) begin
+      value[llr*8+:8] = ($urandom_range(7) == 0) ? 8'h80 : 8'($urandom);
+    end
+    return value;
+  endfunction
+
+  // Expected stored beat: -128 reads as -127, bytes 12 to 15 of beat 6 read as 0
+  function automatic logic [LlrBeatW-1:0] stored_beat(input logic [LlrBeatW-1:0] value,
+                                                      input int unsigned beat);
+    logic [LlrBeatW-1:0] result;
+    for (int unsigned llr = 0; llr < LlrsPerBeat; llr++) begin
+      if (beat == BeatsPerUnit - 1 && llr >= LlrsPerUnit - (BeatsPerUnit - 1) * LlrsPerBeat) begin
+        result[llr*8+:8] = 8'h00;
+      end else if (value[llr*8+:8] == 8'h80) begin
+        result[llr*8+:8] = 8'h81;
+      end else begin
+        result[llr*8+:8] = value[llr*8+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  // Plan fills with every case of the interface: normal, orphan, lost fill,
+  // overflow and partial unit_count
+  task automatic make_plan();
+    logic [FillTagW-1:0] tag;
+    tag = 8'h10;
+    plan.delete();
+    for (int unsigned index = 0; index < Fills; index++) begin
+      fill_t fill;
+      int unsigned kind;
+      int unsigned unit_count;
+      kind = $urandom_range(99);
+      unit_count = ($urandom_range(9) == 0) ? $urandom_range(1, SlotUnits) : $urandom_range(1, 12);
+      fill.tag = tag;
+      tag++;
+      fill.beats = unit_count * BeatsPerUnit;
+      fill.has_job = 1'b1;
+      fill.job_early = $urandom_range(1);
+      fill.lost_job_before = 1'b0;
+      if (kind < 12) begin
+        fill.has_job = 1'b0;
+      end else if (kind < 16) begin
+        fill.lost_job_before = 1'b1;
+        tag++;
+      end else if (kind < 22) begin
+        fill.beats = SlotRows + $urandom_range(1, 30);
+      end else if (kind < 30) begin
+        fill.beats = unit_count * BeatsPerUnit + $urandom_range(1, BeatsPerUnit - 1);
+      end else if (kind < 32) begin
+        fill.beats = $urandom_range(1, BeatsPerUnit - 1);
+      end
+      plan.push_back(fill);
+    end
+  endtask
+
+  // Cancel the job of a dropped fill, as a host would by aborting it
+  task automatic cancel_job(input logic [FillTagW-1:0] tag);
+    for (int index = int'(to_post.size()) - 1; index >= 0; index--) begin
+      if (to_post[index].tag == tag) to_post.delete(index);
+    end
+    for (int index = int'(queue.size()) - 1; index >= 0; index--) begin
+      if (queue[index].tag == tag) begin
+        queue.delete(index);
+        if (index == 0) head_waited = 0;
+      end
+    end
+  endtask
+
+  // Reference update for one clock edge, before the block's new state is read
+  task automatic model_edge();
+    bit drop[2];
+    drop[0] = 1'b0;
+    drop[1] = 1'b0;
+
+    // Orphan rules
+    if (bind_pulse) begin
+      int unsigned other;
+      other = !bind_slot;
+      if (slots[other].full && !slots[other].bound && slots[other].order < slots[bind_slot].order) begin
+        drop[other] = 1'b1;
+      end
+    end else if (head_wait && slots[0].full && slots[1].full && !slots[0].bound && !slots[1].bound
+                 && slots[0].tag != head_tag && slots[1].tag != head_tag) begin
+      drop[(slots[0].order<slots[1].order)?0 : 1] = 1'b1;
+    end
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (drop[slot]) begin
+        cancel_job(slots[slot].tag);
+        slots[slot].full = 1'b0;
+        slots[slot].rows.delete();
+        expected_orphan++;
+      end
+    end
+
+    if (release_pulse) begin
+      slots[release_slot].full  = 1'b0;
+      slots[release_slot].bound = 1'b0;
+      slots[release_slot].rows.delete();
+      active[release_slot] = 1'b0;
+    end
+
+    if (bind_pulse) begin
+      slots[bind_slot].bound = 1'b1;
+      active[bind_slot] = 1'b1;
+      gather_left[bind_slot] = $urandom_range(5, 80);
+      binds++;
+    end
+
+    // Stream beat, where a fill may start only into a free slot
+    beat_taken = tvalid && tready;
+    if (beat_taken && !streaming && (stop || int'(slots[0].full) + int'(slots[1].full) == 2)) begin
+      fail("fill start accepted with no slot free");
+    end
+    if (tvalid && tready) begin
+      if (!streaming) begin
+        streaming = 1'b1;
+        current_rows.delete();
+        if (current.has_job && current.job_early && !posted_early) begin
+          to_post.push_back('{current.tag, 1'b0, 0});
+        end
+      end
+      if (beat_index < SlotRows) begin
+        current_rows.push_back(stored_beat(tdata, beat_index % BeatsPerUnit));
+      end else if (beat_index == SlotRows) begin
+        expected_overflow++;
+      end
+      beat_index++;
+      if (tlast) begin
+        int unsigned unit_count;
+        unit_count = beat_index / BeatsPerUnit;
+        if (unit_count > SlotUnits) unit_count = SlotUnits;
+        if (beat_index % BeatsPerUnit != 0) expected_partial++;
+        completed_units = unit_count;
+        completed = 1'b1;
+      end
+    end
+  endtask
+
+  // Take the finished fill into the slot the block chose
+  task automatic model_complete();
+    int unsigned chosen;
+    int found;
+    found  = 0;
+    chosen = 0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (slot_full[slot] && !slots[slot].full) begin
+        chosen = slot;
+        found++;
+      end
+    end
+    if (found != 1) begin
+      fail($sformatf("fill %h completed into %0d slots", current.tag, found));
+      return;
+    end
+    slots[chosen].full = 1'b1;
+    slots[chosen].bound = 1'b0;
+    slots[chosen].tag = current.tag;
+    slots[chosen].unit_count = completed_units;
+    slots[chosen].order = order_count++;
+    slots[chosen].rows = current_rows;
+    if (current.has_job && !current.job_early && !posted_early) begin
+      to_post.push_back('{current.tag, 1'b0, 0});
+    end
+    streaming = 1'b0;
+    completed = 1'b0;
+    fills_done++;
+  endtask
+
+  // Compare the slot outputs with the reference
+  task automatic check_slots();
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (slot_full[slot] !== slots[slot].full || slot_bound[slot] !== slots[slot].bound) begin
+        fail($sformatf(
+             "slot %0d full %b bound %b, expected %b %b",
+             slot,
+             slot_full[slot],
+             slot_bound[slot],
+             slots[slot].full,
+             slots[slot].bound
+             ));
+        slots[slot].full  = slot_full[slot];
+        slots[slot].bound = slot_bound[slot];
+      end
+      if (slots[slot].full && (slot_tag[slot] !== slots[slot].tag
+                               || int'(slot_units[slot]) != slots[slot].unit_count)) begin
+        fail($sformatf(
+             "slot %0d tag %h unit_count %0d, expected %h %0d",
+             slot,
+             slot_tag[slot],
+             slot_units[slot],
+             slots[slot].tag,
+             slots[slot].unit_count
+             ));
+      end
+    end
+    if (slots[0].full && slots[1].full
+        && slot_older !== ((slots[0].order < slots[1].order) ? 1'b0 : 1'b1)) begin
+      fail("older slot differs");
+    end
+    if (fill_active !== (streaming && !completed)) fail("fill_active differs");
+  endtask
+
+  // Drive the stream, the binding side and the cores for the next cycle
+  task automatic drive();
+
+    // Stream
+    // With both slots holding orphans nothing is dropped until a job waits, so
+    // the host posts the job of the blocked fill first
+    if (current_pending && !streaming && slots[0].full && slots[1].full && !slots[0].bound
+        && !slots[1].bound && queue.size() == 0 && to_post.size() == 0 && !posted_early) begin
+      current.has_job = 1'b1;
+      posted_early = 1'b1;
+      to_post.push_back('{current.tag, 1'b0, 0});
+    end
+    if (!tvalid || beat_taken) begin
+      tvalid = 1'b0;
+      tlast  = 1'b0;
+      if (!current_pending && plan.size() != 0 && $urandom_range(3) == 0) begin
+        current = plan.pop_front();
+        if (current.lost_job_before) to_post.push_back('{current.tag + 8'd1, 1'b1, 0});
+        beat_index = 0;
+        posted_early = 1'b0;
+        current_pending = 1'b1;
+      end
+      if (current_pending && $urandom_range(9) != 0) begin
+        tvalid = 1'b1;
+        tdata  = random_beat();
+        tuser  = streaming ? 8'($urandom) : current.tag;
+        tlast  = (beat_index + 1 == current.beats);
+      end
+    end
+    stop = stop_cycles != 0;
+    if (stop_cycles != 0) stop_cycles--;
+    else if ($urandom_range(499) == 0) stop_cycles = $urandom_range(10, 60);
+
+
+    // Host posts jobs in fill order
+    if (slow_host_cycles != 0) slow_host_cycles--;
+    else if ($urandom_range(999) == 0) slow_host_cycles = $urandom_range(100, 400);
+    if (to_post.size() != 0 && queue.size() < QueueDepth && $urandom_range(
+            (slow_host_cycles != 0) ? 199 : 3
+        ) == 0) begin
+      queue.push_back(to_post.pop_front());
+    end
+
+    // Head job binds its fill, the older one if both match
+    bind_pulse = 1'b0;
+    bind_slot  = 1'b0;
+    head_wait  = queue.size() != 0;
+    head_tag   = (queue.size() != 0) ? queue[0].tag : 8'($urandom);
+    if (queue.size() != 0) begin
+      bit match[2];
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        match[slot] = slots[slot].full && !slots[slot].bound && slots[slot].tag == queue[0].tag;
+      end
+      if (match[0] || match[1]) begin
+        bind_pulse = 1'b1;
+        bind_slot  = (match[0] && match[1]) ? (slots[1].order < slots[0].order) : match[1];
+        void'(queue.pop_front());
+        head_waited = 0;
+      end else begin
+        head_waited++;
+        if (head_waited > WaitLimit) begin
+          void'(queue.pop_front());
+          head_waited = 0;
+        end
+      end
+    end
+
+    // Release a slot whose job has finished gathering
+    release_pulse = 1'b0;
+    release_slot  = 1'b0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      request_held = 1'b0;
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (gather_req[core] && !gather_gnt[core] && gather_slot[core] == 1'(slot))
+          request_held = 1'b1;
+      end
+      if (!release_pulse && active[slot] && gather_left[slot] == 0 && outstanding[slot] == 0
+          && !request_held && !(bind_pulse && bind_slot == 1'(slot))) begin
+        release_pulse = 1'b1;
+        release_slot  = 1'(slot);
+      end
+    end
+
+    // Cores request rows of bound slots, holding a request until granted
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (!(gather_req[core] && !gather_gnt[core])) begin
+        int unsigned slot;
+        gather_req[core] = 1'b0;
+        gather_slot[core] = 1'($urandom);
+        gather_unit[core] = UnitW'($urandom);
+        gather_beat[core] = 3'($urandom);
+        slot = $urandom_range(1);
+        if (active[slot] && gather_left[slot] != 0 && slots[slot].unit_count != 0 && $urandom_range(
+                2
+            ) != 0 && !(release_pulse && release_slot == 1'(slot))) begin
+          gather_req[core]  = 1'b1;
+          gather_slot[core] = 1'(slot);
+          gather_unit[core] = UnitW'($urandom_range(slots[slot].unit_count - 1));
+          gather_beat[core] = 3'($urandom_range(BeatsPerUnit - 1));
+          gather_left[slot]--;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (active[slot] && slots[slot].unit_count == 0) gather_left[slot] = 0;
+    end
+  endtask
+
+  // Account gathers at the edge
+  task automatic sample_gathers();
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (gather_rvalid[core]) begin
+        if (reads[core].size() == 0) begin
+          fail($sformatf("core %0d got data it never asked for", core));
+        end else begin
+          read_t expected;
+          expected = reads[core].pop_front();
+          if (latency < 0) latency = int'(cycle - expected.grant_cycle);
+          if (int'(cycle - expected.grant_cycle) != latency || latency > 3) begin
+            fail($sformatf("read latency %0d", cycle - expected.grant_cycle));
+          end
+          if (gather_rdata !== expected.data) fail($sformatf("core %0d read wrong data", core));
+          gathers++;
+        end
+      end
+    end
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (gather_gnt[core] && !gather_req[core]) fail("grant without a request");
+      if (gather_req[core] && gather_gnt[core]) begin
+        read_t read;
+        int unsigned slot;
+        slot = gather_slot[core];
+        read.data = slots[slot].rows[gather_unit[core]*BeatsPerUnit+gather_beat[core]];
+        read.grant_cycle = cycle;
+        reads[core].push_back(read);
+        outstanding[slot]++;
+        read_slot[core].push_back(slot);
+      end
+      if (gather_rvalid[core] && read_slot[core].size() != 0) begin
+        outstanding[read_slot[core].pop_front()]--;
+      end
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    tvalid = 1'b0;
+    tlast = 1'b0;
+    tdata = '0;
+    tuser = '0;
+    stop = 1'b0;
+    bind_pulse = 1'b0;
+    bind_slot = 1'b0;
+    release_pulse = 1'b0;
+    release_slot = 1'b0;
+    head_wait = 1'b0;
+    head_tag = '0;
+    gather_req = '0;
+    gather_slot = '0;
+    gather_unit = '0;
+    gather_beat = '0;
+    @(negedge clk);
+    if (tready) fail("tready high during reset");
+    repeat (2) @(negedge clk);
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      slots[slot].full  = 1'b0;
+      slots[slot].bound = 1'b0;
+      slots[slot].rows.delete();
+      active[slot] = 1'b0;
+      outstanding[slot] = 0;
+      gather_left[slot] = 0;
+    end
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      reads[core].delete();
+      read_slot[core].delete();
+    end
+    queue.delete();
+    to_post.delete();
+    head_waited = 0;
+    streaming = 1'b0;
+    completed = 1'b0;
+    current_pending = 1'b0;
+    beat_taken = 1'b0;
+    stop_cycles = 0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run(input int unsigned cycles, input bit until_done);
+    for (int unsigned count = 0; count < cycles; count++) begin
+      drive();
+      @(posedge clk);
+      sample_gathers();
+      model_edge();
+      if (err_overflow) seen_overflow++;
+      if (err_partial) seen_partial++;
+      if (err_orphan) seen_orphan++;
+      @(negedge clk);
+      cycle++;
+      if (completed) begin
+        model_complete();
+        current_pending = 1'b0;
+      end
+      check_slots();
+      if (cycle % 20000 == 0) begin
+        $display("cb_llr_in_tb: cycle %0d, %0d fills, %0d binds, %0d gathers", cycle, fills_done,
+                 binds, gathers);
+      end
+      if (until_done && plan.size() == 0 && !current_pending && queue.size() == 0
+          && to_post.size() == 0 && !active[0] && !active[1]) begin
+        break;
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    latency = -1;
+    order_count = 0;
+    expected_overflow = 0;
+    expected_partial = 0;
+    expected_orphan = 0;
+    seen_overflow = 0;
+    seen_partial = 0;
+    seen_orphan = 0;
+    fills_done = 0;
+    binds = 0;
+    gathers = 0;
+    $display("cb_llr_in_tb: %0d cores, %0d unit_count per slot", NumCores, SlotUnits);
+    apply_reset();
+
+    // Reset in the middle of a fill
+    make_plan();
+    run(3000, 1'b0);
+    while (!streaming) run(1, 1'b0);
+    $display("cb_llr_in_tb: reset during fill %h after %0d beats", current.tag, beat_index);
+    apply_reset();
+    run(4, 1'b0);
+    expected_overflow = seen_overflow;
+    expected_partial  = seen_partial;
+    expected_orphan   = seen_orphan;
+
+    // Full random run
+    make_plan();
+    run(MaxCycles, 1'b1);
+    run(10, 1'b0);
+
+    $display(
+        "cb_llr_in_tb: %0d fills, %0d binds, %0d gathers, %0d orphans, %0d overflows, %0d partial",
+        fills_done, binds, gathers, expected_orphan, expected_overflow, expected_partial);
+    if (plan.size() != 0 || queue.size() != 0) fail("traffic did not finish");
+    if (seen_overflow != expected_overflow) fail("overflow event count");
+    if (seen_partial != expected_partial) fail("partial-unit event count");
+    if (seen_orphan != expected_orphan) fail("orphan event count");
+    if (expected_orphan == 0 || expected_overflow == 0 || expected_partial == 0 || gathers < 1000) begin
+      fail("a case was not exercised");
+    end
+    if (errors != 0) begin
+      $fatal(1, "cb_llr_in_tb: FAIL, %0d errors", errors);
+    end
+    $display("cb_llr_in_tb: PASS");
+    $finish;
+  end
+
+endmodule
