@@ -195,7 +195,8 @@ module cb_path_sort
   end
 
   `CB_ASSERT(sort_keeps_best, out_valid_o |-> kept_ok)
-  `CB_ASSERT(sort_list_size, in_valid_i |-> (list_size_i >= 1 && list_size_i <= NumPaths))
+  `CB_ASSERT(sort_list_size,
+             in_valid_i |-> (list_size_i >= CountW'(1) && list_size_i <= CountW'(NumPaths)))
   `CB_ASSERT_KNOWN(sort_out_valid_known, out_valid_o)
 `endif
 

@@ -1,0 +1,384 @@
+// Decoder smoke test against the bit-exact model
+
+module cb_dec_tb;
+
+  import cb_pkg::*;
+
+  localparam int unsigned CrcPoly = 24'hb2b117;
+  localparam int unsigned TimeoutCycles = 5000;
+  localparam int unsigned FullCycleLimit = 1500;
+
+  import "DPI-C" function void dec_model_image_byte(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void dec_model_index(
+    input int position,
+    input int value
+  );
+  import "DPI-C" function void dec_model_rnti(
+    input int slot,
+    input int value
+  );
+  import "DPI-C" function int dec_model_code(
+    input int a_len,
+    input int pbch,
+    input int al
+  );
+  import "DPI-C" function int dec_model_n_log2();
+  import "DPI-C" function int dec_model_frozen(input int position);
+  import "DPI-C" function int dec_model_decode(
+    input int a_len,
+    input int pbch,
+    input int al,
+    input int list_size,
+    input int rnti_count
+  );
+  import "DPI-C" function int dec_model_rnti_index();
+  import "DPI-C" function int dec_model_metric();
+  import "DPI-C" function int dec_model_payload_bit(input int index);
+
+  typedef struct {
+    string name;
+    int a_len;
+    int pbch;
+    int al_log2;
+    int list_size;
+    int rnti_count;
+    int flip_percent;
+    int weak_percent;
+    string image;
+  } case_t;
+
+  logic clk;
+  logic rst_n;
+  logic chan_we;
+  logic [3:0] chan_row;
+  logic [PeWidth-1:0][IndexW-1:0] chan_data;
+  logic tcopy_we;
+  logic [5:0] tcopy_row;
+  logic [127:0] tcopy_data;
+  logic prep_valid;
+  logic prep_ready;
+  logic [7:0] prep_a_len;
+  logic prep_pbch;
+  logic [2:0] prep_al_log2;
+  logic idle_ready;
+  logic swap;
+  logic start;
+  list_e list_size;
+  logic [3:0] rnti_count;
+  logic [MaxRntis-1:0][RntiW-1:0] rnti;
+  logic [3:0] n_log2;
+  rm_mode_e rm_mode;
+  logic done;
+  status_e status;
+  logic [3:0] rnti_idx;
+  logic [MetricW-1:0] metric;
+  logic [MaxA-1:0] payload;
+  logic [CyclesW-1:0] cycles;
+  logic busy;
+
+  byte unsigned image[1024];
+  logic [3:0] channel[MaxN];
+  logic [MaxA-1:0] sent_payload;
+  int errors;
+  int decodes;
+  int full_cycles;
+
+  cb_dec u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .chan_we_i     (chan_we),
+      .chan_row_i    (chan_row),
+      .chan_data_i   (chan_data),
+      .tcopy_we_i    (tcopy_we),
+      .tcopy_row_i   (tcopy_row),
+      .tcopy_data_i  (tcopy_data),
+      .prep_valid_i  (prep_valid),
+      .prep_ready_o  (prep_ready),
+      .prep_a_len_i  (prep_a_len),
+      .prep_pbch_i   (prep_pbch),
+      .prep_al_log2_i(prep_al_log2),
+      .idle_ready_o  (idle_ready),
+      .swap_i        (swap),
+      .start_i       (start),
+      .list_size_i   (list_size),
+      .rnti_count_i  (rnti_count),
+      .rnti_i        (rnti),
+      .n_log2_o      (n_log2),
+      .rm_mode_o     (rm_mode),
+      .done_o        (done),
+      .status_o      (status),
+      .rnti_idx_o    (rnti_idx),
+      .metric_o      (metric),
+      .payload_o     (payload),
+      .cycles_o      (cycles),
+      .busy_o        (busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Read a committed table image and hand it to the model
+  task automatic load_image(input string name);
+    int fd;
+    int count;
+    string path;
+    path = {"tables/images/", name};
+    fd   = $fopen(path, "rb");
+    if (fd == 0) begin
+      $fatal(1, "cb_dec_tb: cannot open %s", path);
+    end
+    count = $fread(image, fd);
+    $fclose(fd);
+    if (count != 1024) begin
+      $fatal(1, "cb_dec_tb: %s holds %0d bytes", path, count);
+    end
+    foreach (image[i]) dec_model_image_byte(i, image[i]);
+  endtask
+
+  // Write the table beats into the idle copy
+  task automatic write_table();
+    for (int beat = 0; beat < TableCopyRows; beat++) begin
+      @(negedge clk);
+      tcopy_we  = 1'b1;
+      tcopy_row = 6'(beat);
+      for (int b = 0; b < 16; b++) begin
+        tcopy_data[8*b+:8] = image[16*beat+b];
+      end
+    end
+    @(negedge clk);
+    tcopy_we = 1'b0;
+  endtask
+
+  // CRC24C over the leading ones (DCI) and the payload, p0 in bit 23
+  function automatic logic [23:0] crc24(input int a_len, input int pbch,
+                                        input logic [MaxA-1:0] bits);
+    logic [23:0] crc;
+    logic feedback;
+    crc = '0;
+    for (int i = 0; i < 24 + a_len; i++) begin
+      if (pbch && i < 24) continue;
+      feedback = ((i < 24) ? 1'b1 : bits[i-24]) ^ crc[23];
+      crc = crc << 1;
+      if (feedback) crc = crc ^ 24'(CrcPoly);
+    end
+    return crc;
+  endfunction
+
+  // Encode a payload into channel indices with some noise
+  task automatic make_channel(input case_t c, input int k, input int n, input int rnti_pick);
+    logic [MaxK-1:0] block;
+    logic [MaxK-1:0] interleaved;
+    logic [MaxN-1:0] u;
+    logic [23:0] crc;
+    int pi_index;
+    int info_index;
+    int mag;
+    logic sign;
+
+    sent_payload = '0;
+    for (int j = 0; j < c.a_len; j++) sent_payload[j] = 1'($urandom_range(1));
+    crc = crc24(c.a_len, c.pbch, sent_payload);
+    if (!c.pbch && rnti_pick >= 0) begin
+      crc[15:0] = crc[15:0] ^ rnti[rnti_pick];
+    end
+    block = '0;
+    for (int j = 0; j < c.a_len; j++) block[j] = sent_payload[j];
+    for (int i = 0; i < 24; i++) block[c.a_len+i] = crc[23-i];
+
+    // Interleave as 38.212 5.3.1.1 with the entries of the maximum pattern that fit K
+    pi_index = 0;
+    for (int m = 0; m < MaxK; m++) begin
+      if (cb_rom_pkg::IIL_MAX[m] >= 8'(MaxK - k)) begin
+        interleaved[pi_index] = block[cb_rom_pkg::IIL_MAX[m]-(MaxK-k)];
+        pi_index++;
+      end
+    end
+
+    // Place the bits on the info set and transform
+    u = '0;
+    info_index = 0;
+    for (int i = 0; i < n; i++) begin
+      if (!dec_model_frozen(i)) begin
+        u[i] = interleaved[info_index];
+        info_index++;
+      end
+    end
+    if (info_index != k) begin
+      $fatal(1, "cb_dec_tb: info set has %0d bits, K is %0d", info_index, k);
+    end
+    for (int s = 1; s < n; s = s * 2) begin
+      for (int i = 0; i < n; i++) begin
+        if ((i & s) == 0) u[i] = u[i] ^ u[i+s];
+      end
+    end
+
+    for (int i = 0; i < n; i++) begin
+      sign = u[i];
+      mag  = $urandom_range(7);
+      if ($urandom_range(99) < c.weak_percent) mag = $urandom_range(1);
+      if ($urandom_range(99) < c.flip_percent) begin
+        sign = ~sign;
+        mag  = $urandom_range(2);
+      end
+      if (c.image.substr(0, 7) == "uniform3" && mag > 3) mag = 3;
+      channel[i] = {sign, 3'(mag)};
+      dec_model_index(i, int'(channel[i]));
+    end
+  endtask
+
+  task automatic write_channel(input int n);
+    for (int row = 0; row < n / PeWidth; row++) begin
+      @(negedge clk);
+      chan_we  = 1'b1;
+      chan_row = 4'(row);
+      for (int i = 0; i < PeWidth; i++) chan_data[i] = channel[PeWidth*row+i];
+    end
+    @(negedge clk);
+    chan_we = 1'b0;
+  endtask
+
+  // Decode one pair and compare with the model
+  task automatic run_case(input case_t c, input int rnti_pick);
+    int k;
+    int n;
+    int al;
+    int want_status;
+    int want_rnti;
+    int want_metric;
+    int wait_cycles;
+    logic [MaxA-1:0] want_payload;
+
+    al = 1 << c.al_log2;
+    k  = dec_model_code(c.a_len, c.pbch, al);
+    if (k < 0) $fatal(1, "cb_dec_tb: %s is not a valid pair", c.name);
+    n = 1 << dec_model_n_log2();
+    load_image(c.image);
+    for (int r = 0; r < MaxRntis; r++) begin
+      rnti[r] = RntiW'($urandom);
+      dec_model_rnti(r, int'(rnti[r]));
+    end
+    rnti_count = 4'(c.rnti_count);
+    unique case (c.list_size)
+      2: list_size = LIST_2;
+      4: list_size = LIST_4;
+      default: list_size = LIST_8;
+    endcase
+    make_channel(c, k, n, rnti_pick);
+
+    want_status = dec_model_decode(c.a_len, c.pbch, al, c.list_size, c.rnti_count);
+    want_rnti = dec_model_rnti_index();
+    want_metric = dec_model_metric();
+    want_payload = '0;
+    for (int j = 0; j < MaxA; j++) want_payload[j] = 1'(dec_model_payload_bit(j));
+
+    // Fill the idle halves, then swap and start
+    write_table();
+    write_channel(n);
+    @(negedge clk);
+    prep_valid = 1'b1;
+    prep_a_len = 8'(c.a_len);
+    prep_pbch = 1'(c.pbch);
+    prep_al_log2 = 3'(c.al_log2);
+    do @(posedge clk); while (!prep_ready);
+    @(negedge clk);
+    prep_valid = 1'b0;
+    while (!idle_ready || busy) @(negedge clk);
+    swap = 1'b1;
+    @(negedge clk);
+    swap  = 1'b0;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    wait_cycles = 0;
+    while (!done) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > TimeoutCycles) $fatal(1, "cb_dec_tb: %s never finished", c.name);
+    end
+
+    decodes++;
+    if (n_log2 != 4'(dec_model_n_log2())) begin
+      $error("cb_dec_tb: %s plan N 2^%0d, model 2^%0d", c.name, n_log2, dec_model_n_log2());
+      errors++;
+    end
+    if (int'(status) != want_status || int'(rnti_idx) != want_rnti ||
+        int'(metric) != want_metric || payload !== want_payload) begin
+      $error("cb_dec_tb: %s status %0d rnti %0d metric %0d, model %0d %0d %0d, payload %s", c.name,
+             status, rnti_idx, metric, want_status, want_rnti, want_metric,
+             (payload === want_payload) ? "matches" : "differs");
+      errors++;
+    end
+    if (c.flip_percent == 0 && c.weak_percent == 0 &&
+        (status != STATUS_OK || payload !== sent_payload)) begin
+      $error("cb_dec_tb: %s lost a noiseless codeword", c.name);
+      errors++;
+    end
+    $display("cb_dec_tb: %s N %0d K %0d L %0d status %0d metric %0d, %0d cycles", c.name, n, k,
+             c.list_size, status, metric, cycles);
+    if (c.a_len == 140 && n == 512 && c.list_size == 8 && status == STATUS_OK) begin
+      full_cycles = cycles;
+    end
+  endtask
+
+  initial begin
+    static
+    case_t
+    cases[$] = '{
+        '{"dci140-l8", 140, 0, 2, 8, 2, 0, 0, "uniform4_08.bin"},
+        '{"dci140-l8-ib", 140, 0, 3, 8, 3, 2, 10, "ib4_06.bin"},
+        '{"dci40-l4", 40, 0, 1, 4, 1, 0, 0, "uniform4_05.bin"},
+        '{"dci12-l2", 12, 0, 0, 2, 8, 1, 10, "uniform4_03.bin"},
+        '{"dci60-l8-noisy", 60, 0, 2, 8, 4, 8, 20, "ib4_04.bin"},
+        '{"pbch-l8", 32, 1, 3, 8, 1, 2, 10, "uniform4_08.bin"},
+        '{"dci24-l8-3bit", 24, 0, 1, 8, 2, 3, 10, "uniform3_06.bin"},
+        '{"dci100-l4-noisy", 100, 0, 3, 4, 2, 10, 30, "ib4_02.bin"}
+    };
+    errors = 0;
+    decodes = 0;
+    full_cycles = 0;
+    rst_n = 1'b0;
+    chan_we = 1'b0;
+    chan_row = '0;
+    chan_data = '0;
+    tcopy_we = 1'b0;
+    tcopy_row = '0;
+    tcopy_data = '0;
+    prep_valid = 1'b0;
+    prep_a_len = '0;
+    prep_pbch = 1'b0;
+    prep_al_log2 = '0;
+    swap = 1'b0;
+    start = 1'b0;
+    list_size = LIST_8;
+    rnti_count = 4'd1;
+    rnti = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    foreach (cases[i]) begin
+      run_case(cases[i], (cases[i].rnti_count > 1) ? 1 : 0);
+    end
+    // Noise-only channels that end early or fail the CRC
+    for (int i = 0; i < 6; i++) begin
+      case_t noise;
+      noise = '{"noise-l8", 140, 0, 2, 8, 2, 50, 50, "uniform4_08.bin"};
+      run_case(noise, -1);
+    end
+
+    $display("cb_dec_tb: %0d decodes, full decode at N 512 K 164 L 8 took %0d cycles", decodes,
+             full_cycles);
+    if (full_cycles == 0 || full_cycles > FullCycleLimit) begin
+      $error("cb_dec_tb: full decode cycles %0d, limit %0d", full_cycles, FullCycleLimit);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "cb_dec_tb: FAIL, %0d errors", errors);
+    $display("cb_dec_tb: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,263 @@
+// Path metrics, list management and result
+
+`include "cb_assert.svh"
+
+module cb_path
+  import cb_pkg::*;
+(
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       start_i,
+    input  list_e                                                      list_size_i,
+    input  logic    [               3:0]                               rnti_count_i,
+    input  logic    [      MaxRntis-1:0][       RntiW-1:0]             rnti_i,
+    // Active plan
+    input  logic    [               3:0]                               n_log2_i,
+    input  logic    [            KW-1:0]                               k_i,
+    input  logic    [               7:0]                               a_len_i,
+    input  logic                                                       pbch_i,
+    input  logic    [        NodeIdxW:0]                               num_nodes_i,
+    output logic    [      NodeIdxW-1:0]                               node_addr_o,
+    input  node_t                                                      node_i,
+    input  info_t   [          MaxK-1:0]                               info_i,
+    // Active table fields
+    input  logic                                                       mode3_i,
+    input  logic    [               7:0][MetricEntryW-1:0]             metric_tbl_i,
+    input  logic    [NumCheckpoints-1:0][     MetricW-1:0]             term_thr_i,
+    // PE array
+    output logic                                                       op_valid_o,
+    output logic                                                       op_g_o,
+    output logic    [               3:0]                               op_level_o,
+    output logic    [               3:0]                               op_chunk_o,
+    output logic    [          MaxL-1:0][     PeWidth-1:0]             op_psum_o,
+    output logic    [          MaxL-1:0]                               path_active_o,
+    input  logic                                                       res_valid_i,
+    input  logic    [          MaxL-1:0][     PeWidth-1:0][IndexW-1:0] res_i,
+    output logic                                                       ptr_reset_o,
+    output logic                                                       fork_valid_o,
+    output logic    [          MaxL-1:0][    PathIdxW-1:0]             fork_parent_o,
+    // Result
+    output logic                                                       done_o,
+    output status_e                                                    status_o,
+    output logic    [               3:0]                               rnti_idx_o,
+    output logic    [       MetricW-1:0]                               metric_o,
+    output logic    [          MaxA-1:0]                               payload_o,
+    output logic    [       CyclesW-1:0]                               cycles_o,
+    output logic                                                       busy_o
+);
+
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned PosW = $clog2(PeWidth);
+  localparam int unsigned CountW = $clog2(MaxL + 1);
+  localparam int unsigned SumW = MetricEntryW + $clog2(PeWidth);
+  localparam int unsigned NumCands = 2 * MaxL;
+  localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1);
+
+  logic [3:0] node_level;
+  logic [MaxL-1:0][SumW-1:0] sum_zero;
+  logic [MaxL-1:0][SumW-1:0] sum_one;
+
+  logic [CountW-1:0] sort_size;
+  logic sort_valid;
+  logic [NumCands-1:0] cand_valid;
+  logic [NumCands-1:0][MetricW-1:0] cand_metric;
+  logic sorted_valid;
+  logic [MaxL-1:0] sorted_keep;
+  logic [MaxL-1:0][PathIdxW-1:0] sorted_parent;
+  logic [MaxL-1:0] sorted_bit;
+  logic [MaxL-1:0][MetricW-1:0] sorted_metric;
+  logic [CountW-1:0] sorted_count;
+
+  logic rank_valid;
+  logic ranked_valid;
+  logic [MaxL-1:0][MaxL-1:0][PosW-1:0] ranked_order;
+  logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] ranked_penalty;
+  logic [MaxL-1:0][PeWidth-1:0] ranked_hard;
+
+  logic [3:0] beta_level;
+  logic [MaxL-1:0][PeWidth-1:0] beta;
+
+  logic crc_init;
+  logic bits_valid;
+  logic [7:0] bits_base;
+  logic [Lanes-1:0] lane_valid;
+  info_t [Lanes-1:0] lane_info;
+  logic [MaxL-1:0][Lanes-1:0] lane_bit;
+  logic [MaxL-1:0] fail;
+  logic [MaxL-1:0][MaxRntis-1:0] mask;
+  logic read_clear;
+  logic read_valid;
+  logic [PathIdxW-1:0] read_slot;
+  logic [SegIdxW-1:0] read_seg;
+
+  cb_path_ctrl #(
+      .Lanes(Lanes)
+  ) u_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .list_size_i     (list_size_i),
+      .pbch_i          (pbch_i),
+      .n_log2_i        (n_log2_i),
+      .k_i             (k_i),
+      .num_nodes_i     (num_nodes_i),
+      .node_addr_o     (node_addr_o),
+      .node_i          (node_i),
+      .info_i          (info_i),
+      .term_thr_i      (term_thr_i),
+      .op_valid_o      (op_valid_o),
+      .op_g_o          (op_g_o),
+      .op_level_o      (op_level_o),
+      .op_chunk_o      (op_chunk_o),
+      .path_active_o   (path_active_o),
+      .res_valid_i     (res_valid_i),
+      .ptr_reset_o     (ptr_reset_o),
+      .fork_valid_o    (fork_valid_o),
+      .fork_parent_o   (fork_parent_o),
+      .node_level_o    (node_level),
+      .sum_zero_i      (sum_zero),
+      .sum_one_i       (sum_one),
+      .sort_size_o     (sort_size),
+      .sort_valid_o    (sort_valid),
+      .cand_valid_o    (cand_valid),
+      .cand_metric_o   (cand_metric),
+      .sorted_valid_i  (sorted_valid),
+      .sorted_keep_i   (sorted_keep),
+      .sorted_parent_i (sorted_parent),
+      .sorted_bit_i    (sorted_bit),
+      .sorted_metric_i (sorted_metric),
+      .rank_valid_o    (rank_valid),
+      .ranked_valid_i  (ranked_valid),
+      .ranked_order_i  (ranked_order),
+      .ranked_penalty_i(ranked_penalty),
+      .ranked_hard_i   (ranked_hard),
+      .beta_level_o    (beta_level),
+      .beta_o          (beta),
+      .crc_init_o      (crc_init),
+      .bits_valid_o    (bits_valid),
+      .bits_base_o     (bits_base),
+      .lane_valid_o    (lane_valid),
+      .lane_info_o     (lane_info),
+      .lane_bit_o      (lane_bit),
+      .fail_i          (fail),
+      .mask_i          (mask),
+      .read_clear_o    (read_clear),
+      .read_valid_o    (read_valid),
+      .read_slot_o     (read_slot),
+      .read_seg_o      (read_seg),
+      .done_o          (done_o),
+      .status_o        (status_o),
+      .rnti_idx_o      (rnti_idx_o),
+      .metric_o        (metric_o),
+      .cycles_o        (cycles_o),
+      .busy_o          (busy_o)
+  );
+
+  cb_path_pen u_pen (
+      .level_i     (node_level),
+      .mode3_i     (mode3_i),
+      .metric_tbl_i(metric_tbl_i),
+      .alpha_i     (res_i),
+      .sum_zero_o  (sum_zero),
+      .sum_one_o   (sum_one)
+  );
+
+  cb_path_sort #(
+      .NumPaths(MaxL)
+  ) u_sort (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .list_size_i  (sort_size),
+      .in_valid_i   (sort_valid),
+      .cand_valid_i (cand_valid),
+      .cand_metric_i(cand_metric),
+      .out_valid_o  (sorted_valid),
+      .out_keep_o   (sorted_keep),
+      .out_parent_o (sorted_parent),
+      .out_bit_o    (sorted_bit),
+      .out_metric_o (sorted_metric),
+      .out_count_o  (sorted_count)
+  );
+
+  cb_path_rank u_rank (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (rank_valid),
+      .level_i     (node_level),
+      .mode3_i     (mode3_i),
+      .metric_tbl_i(metric_tbl_i),
+      .alpha_i     (res_i),
+      .out_valid_o (ranked_valid),
+      .order_o     (ranked_order),
+      .penalty_o   (ranked_penalty),
+      .hard_o      (ranked_hard)
+  );
+
+  cb_path_psum u_psum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ptr_reset_i  (ptr_reset_o),
+      .fork_valid_i (fork_valid_o),
+      .fork_parent_i(fork_parent_o),
+      .g_valid_i    (op_valid_o && op_g_o),
+      .g_level_i    (op_level_o),
+      .g_chunk_i    (op_chunk_o),
+      .node_level_i (beta_level),
+      .node_beta_i  (beta),
+      .path_active_i(path_active_o),
+      .psum_o       (op_psum_o)
+  );
+
+  cb_path_crc #(
+      .Lanes(Lanes)
+  ) u_crc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (crc_init),
+      .pbch_i        (pbch_i),
+      .a_len_i       (a_len_i),
+      .rnti_count_i  (rnti_count_i),
+      .rnti_i        (rnti_i),
+      .fork_valid_i  (fork_valid_o),
+      .fork_parent_i (fork_parent_o),
+      .update_valid_i(bits_valid),
+      .path_active_i (path_active_o),
+      .lane_valid_i  (lane_valid),
+      .lane_info_i   (lane_info),
+      .lane_bit_i    (lane_bit),
+      .fail_o        (fail),
+      .mask_o        (mask)
+  );
+
+  cb_path_mem #(
+      .Lanes(Lanes)
+  ) u_mem (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ptr_reset_i      (ptr_reset_o),
+      .fork_valid_i     (fork_valid_o),
+      .fork_parent_i    (fork_parent_o),
+      .write_valid_i    (bits_valid),
+      .write_base_i     (bits_base),
+      .lane_valid_i     (lane_valid),
+      .lane_bit_i       (lane_bit),
+      .path_active_i    (path_active_o),
+      .read_clear_i     (read_clear),
+      .read_valid_i     (read_valid),
+      .read_slot_i      (read_slot),
+      .read_seg_i       (read_seg),
+      .read_lane_valid_i(lane_valid),
+      .read_info_i      (lane_info),
+      .payload_o        (payload_o)
+  );
+
+`ifndef CB_ASSERT_OFF
+  `CB_ASSERT(path_sorted_count, sorted_valid |-> $countones(sorted_keep) == 32'(sorted_count))
+  `CB_ASSERT(path_start_plan, start_i |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
+  `CB_ASSERT(path_k_range, start_i |-> k_i <= KW'(MaxK) && 8'(k_i) > a_len_i)
+  `CB_ASSERT_KNOWN(path_done_known, done_o)
+  `CB_ASSERT_KNOWN(path_op_known, op_valid_o)
+  `CB_ASSERT_KNOWN(path_fork_known, fork_valid_o)
+`endif
+
+endmodule

@@ -1,0 +1,812 @@
+// Decode sequencer
+
+`include "cb_assert.svh"
+
+module cb_path_ctrl
+  import cb_pkg::*;
+#(
+    parameter int unsigned Lanes = 8,
+    localparam int unsigned PosW = $clog2(PeWidth),
+    localparam int unsigned CountW = $clog2(MaxL + 1),
+    localparam int unsigned SumW = MetricEntryW + $clog2(PeWidth),
+    localparam int unsigned NumCands = 2 * MaxL,
+    localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1)
+) (
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         start_i,
+    input  list_e                                                        list_size_i,
+    input  logic                                                         pbch_i,
+    input  logic    [               3:0]                                 n_log2_i,
+    input  logic    [            KW-1:0]                                 k_i,
+    input  logic    [        NodeIdxW:0]                                 num_nodes_i,
+    output logic    [      NodeIdxW-1:0]                                 node_addr_o,
+    input  node_t                                                        node_i,
+    input  info_t   [          MaxK-1:0]                                 info_i,
+    input  logic    [NumCheckpoints-1:0][ MetricW-1:0]                   term_thr_i,
+    // PE array
+    output logic                                                         op_valid_o,
+    output logic                                                         op_g_o,
+    output logic    [               3:0]                                 op_level_o,
+    output logic    [               3:0]                                 op_chunk_o,
+    output logic    [          MaxL-1:0]                                 path_active_o,
+    input  logic                                                         res_valid_i,
+    output logic                                                         ptr_reset_o,
+    output logic                                                         fork_valid_o,
+    output logic    [          MaxL-1:0][PathIdxW-1:0]                   fork_parent_o,
+    // Node penalties
+    output logic    [               3:0]                                 node_level_o,
+    input  logic    [          MaxL-1:0][    SumW-1:0]                   sum_zero_i,
+    input  logic    [          MaxL-1:0][    SumW-1:0]                   sum_one_i,
+    // Sorter
+    output logic    [        CountW-1:0]                                 sort_size_o,
+    output logic                                                         sort_valid_o,
+    output logic    [      NumCands-1:0]                                 cand_valid_o,
+    output logic    [      NumCands-1:0][ MetricW-1:0]                   cand_metric_o,
+    input  logic                                                         sorted_valid_i,
+    input  logic    [          MaxL-1:0]                                 sorted_keep_i,
+    input  logic    [          MaxL-1:0][PathIdxW-1:0]                   sorted_parent_i,
+    input  logic    [          MaxL-1:0]                                 sorted_bit_i,
+    input  logic    [          MaxL-1:0][ MetricW-1:0]                   sorted_metric_i,
+    // Reliability order
+    output logic                                                         rank_valid_o,
+    input  logic                                                         ranked_valid_i,
+    input  logic    [          MaxL-1:0][    MaxL-1:0][        PosW-1:0] ranked_order_i,
+    input  logic    [          MaxL-1:0][    MaxL-1:0][MetricEntryW-1:0] ranked_penalty_i,
+    input  logic    [          MaxL-1:0][ PeWidth-1:0]                   ranked_hard_i,
+    // Partial sums
+    output logic    [               3:0]                                 beta_level_o,
+    output logic    [          MaxL-1:0][ PeWidth-1:0]                   beta_o,
+    // CRC and decoded bits
+    output logic                                                         crc_init_o,
+    output logic                                                         bits_valid_o,
+    output logic    [               7:0]                                 bits_base_o,
+    output logic    [         Lanes-1:0]                                 lane_valid_o,
+    output info_t   [         Lanes-1:0]                                 lane_info_o,
+    output logic    [          MaxL-1:0][   Lanes-1:0]                   lane_bit_o,
+    input  logic    [          MaxL-1:0]                                 fail_i,
+    input  logic    [          MaxL-1:0][MaxRntis-1:0]                   mask_i,
+    output logic                                                         read_clear_o,
+    output logic                                                         read_valid_o,
+    output logic    [      PathIdxW-1:0]                                 read_slot_o,
+    output logic    [       SegIdxW-1:0]                                 read_seg_o,
+    // Result
+    output logic                                                         done_o,
+    output status_e                                                      status_o,
+    output logic    [               3:0]                                 rnti_idx_o,
+    output logic    [       MetricW-1:0]                                 metric_o,
+    output logic    [       CyclesW-1:0]                                 cycles_o,
+    output logic                                                         busy_o
+);
+
+  localparam int unsigned OffsetW = LogMaxN + 1;
+  localparam int unsigned StepW = $clog2(MaxL);
+  localparam int unsigned InfoCountW = PosW + 1;
+  localparam int unsigned LaneLog = $clog2(Lanes);
+  localparam int unsigned WindowW = PosW - LaneLog + 1;
+  localparam int unsigned NumBlocks = (MaxK + Lanes - 1) / Lanes;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StIssue,
+    StResult,
+    StRank,
+    StSort,
+    StApply,
+    StZero,
+    StDrain,
+    StSelect,
+    StRead,
+    StDone
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PostIdle,
+    PostBits,
+    PostCheck
+  } post_e;
+
+  typedef struct packed {
+    logic                found;
+    logic [PathIdxW-1:0] slot;
+    logic [MetricW-1:0]  metric;
+  } best_t;
+
+  state_e state_d, state_q;
+  post_e post_d, post_q;
+
+  // Decode position
+  logic [CountW-1:0] list_count_q;
+  logic [NodeIdxW:0] node_idx_d, node_idx_q;
+  logic [OffsetW-1:0] offset_d, offset_q;
+  logic [3:0] op_level_d, op_level_q;
+  logic [3:0] op_chunk_d, op_chunk_q;
+  logic op_g_d, op_g_q;
+  logic res_node_q;
+  logic [StepW-1:0] step_d, step_q;
+  logic [StepW-1:0] step_last_d, step_last_q;
+  logic rank_ready_q;
+  logic [7:0] info_next_d, info_next_q;
+  logic [3:0] beta_level_d, beta_level_q;
+
+  // Path state per slot
+  logic [MaxL-1:0] active_d, active_q;
+  logic [MaxL-1:0][MetricW-1:0] pm_d, pm_q;
+  logic [MaxL-1:0][PeWidth-1:0] beta_d, beta_q;
+  logic [MaxL-1:0][MaxL-1:0][PosW-1:0] order_d, order_q;
+  logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] flip_d, flip_q;
+  logic [MaxL-1:0] toggled_d, toggled_q;
+  logic [MaxL-1:0][MetricW-1:0] zero_sum_d, zero_sum_q;
+
+  // Sorter input
+  logic sort_go_d, sort_go_q;
+  logic [NumCands-1:0] cand_valid_d, cand_valid_q;
+  logic [NumCands-1:0][MetricW-1:0] cand_metric_d, cand_metric_q;
+
+  // Node bookkeeping
+  logic [3:0] level;
+  logic [5:0] node_size;
+  logic [PosW:0] node_size_clip;
+  logic [3:0] op_chunks_log;
+  logic op_last_chunk;
+  logic op_at_node;
+  logic apply_now;
+  logic commit;
+  logic [InfoCountW-1:0] info_count;
+  logic [OffsetW-1:0] offset_next;
+  logic [3:0] first_g_level;
+
+  // Post-decision pipeline
+  node_class_e post_cls_q;
+  logic [3:0] post_level_q;
+  logic [7:0] post_base_q;
+  logic [InfoCountW-1:0] post_count_q;
+  logic [WindowW-1:0] post_window_d, post_window_q;
+  logic [1:0] post_chk_q;
+  logic post_last_q;
+  logic post_busy;
+  logic early_stop_d, early_stop_q;
+  logic [MetricW-1:0] stop_metric_d, stop_metric_q;
+  logic [MaxL-1:0][PeWidth-1:0] info_bits;
+
+  // Window of the info map
+  logic [7:0] window_base;
+  info_t [2*Lanes-1:0] block_info;
+
+  // Result
+  logic [SegIdxW-1:0] read_seg_d, read_seg_q;
+  logic [SegIdxW-1:0] read_last;
+  logic [PathIdxW-1:0] winner_d, winner_q;
+  status_e status_d, status_q;
+  logic [3:0] rnti_idx_d, rnti_idx_q;
+  logic [MetricW-1:0] metric_d, metric_q;
+  logic [CyclesW-1:0] cycles_q;
+  logic counting_q;
+  best_t best_active;
+  best_t best_passing;
+
+  // Take the smallest metric, ties to the lower slot
+  function automatic best_t find_best(input logic [MaxL-1:0] eligible,
+                                      input logic [MaxL-1:0][MetricW-1:0] metric);
+    best_t stage[2*MaxL-1];
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      stage[MaxL-1+p].found  = eligible[p];
+      stage[MaxL-1+p].slot   = PathIdxW'(p);
+      stage[MaxL-1+p].metric = metric[p];
+    end
+    for (int n = MaxL - 2; n >= 0; n--) begin
+      if (stage[2*n+2].found &&
+          (!stage[2*n+1].found || stage[2*n+2].metric < stage[2*n+1].metric)) begin
+        stage[n] = stage[2*n+2];
+      end else begin
+        stage[n] = stage[2*n+1];
+      end
+    end
+    return stage[0];
+  endfunction
+
+  // Convert a block of decisions to the bits of its leaves
+  function automatic logic [PeWidth-1:0] polar_transform(input logic [PeWidth-1:0] beta);
+    logic [PeWidth-1:0] value;
+    value = beta;
+    for (int unsigned s = 0; s < PosW; s++) begin
+      for (int unsigned i = 0; i < PeWidth; i++) begin
+        if (((i >> s) & 1) == 0) begin
+          value[i] = value[i] ^ value[i|(1<<s)];
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  // Decode node fields
+  assign level = node_i.level;
+  assign node_size = (level >= 4'(PosW)) ? 6'(PeWidth) : 6'(1 << level);
+  assign node_size_clip = (PosW + 1)'(node_size);
+  assign op_chunks_log = (op_level_q > 4'(PosW)) ? op_level_q - 4'(PosW) : 4'd0;
+  assign op_last_chunk = op_chunk_q == 4'((1 << op_chunks_log) - 1);
+  assign op_at_node = op_level_q == level;
+  assign offset_next = offset_q + (OffsetW'(1) << level);
+
+  always_comb begin
+    case (node_i.cls)
+      NODE_RATE1: info_count = InfoCountW'(node_size);
+      NODE_SPC: info_count = InfoCountW'(node_size - 6'd1);
+      NODE_REP, NODE_LEAF: info_count = InfoCountW'(1);
+      default: info_count = '0;
+    endcase
+  end
+
+  // Level of the first g after a node ends at offset_next
+  always_comb begin
+    first_g_level = 4'(LogMaxN);
+    for (int b = LogMaxN - 1; b >= 0; b--) begin
+      if (offset_next[b]) begin
+        first_g_level = 4'(b);
+      end
+    end
+  end
+
+  assign post_busy = post_q != PostIdle;
+
+  // Best metrics for early termination and the final choice
+  assign best_active = find_best(active_q, pm_q);
+  assign best_passing = find_best(active_q & ~fail_i, pm_q);
+
+  // Sequence the decode
+  always_comb begin
+    logic [MaxL-1:0][MetricW-1:0] base_pm;
+    logic parity;
+    logic [PosW-1:0] first_pos;
+    logic [PosW-1:0] step_pos;
+    logic [PathIdxW-1:0] parent;
+    logic [StepW-1:0] next_step;
+
+    parity = 1'b0;
+    first_pos = '0;
+    step_pos = '0;
+    parent = '0;
+    state_d = state_q;
+    node_idx_d = node_idx_q;
+    offset_d = offset_q;
+    op_level_d = op_level_q;
+    op_chunk_d = op_chunk_q;
+    op_g_d = op_g_q;
+    step_d = step_q;
+    step_last_d = step_last_q;
+    info_next_d = info_next_q;
+    beta_level_d = beta_level_q;
+    active_d = active_q;
+    pm_d = pm_q;
+    beta_d = beta_q;
+    order_d = order_q;
+    flip_d = flip_q;
+    toggled_d = toggled_q;
+    zero_sum_d = zero_sum_q;
+    sort_go_d = 1'b0;
+    cand_valid_d = cand_valid_q;
+    cand_metric_d = cand_metric_q;
+    read_seg_d = read_seg_q;
+    winner_d = winner_q;
+    status_d = status_q;
+    rnti_idx_d = rnti_idx_q;
+    metric_d = metric_q;
+    op_valid_o = 1'b0;
+    ptr_reset_o = 1'b0;
+    fork_valid_o = 1'b0;
+    crc_init_o = 1'b0;
+    rank_valid_o = 1'b0;
+    read_clear_o = 1'b0;
+    read_valid_o = 1'b0;
+    done_o = 1'b0;
+    apply_now = 1'b0;
+    commit = 1'b0;
+    base_pm = pm_q;
+    next_step = step_q + 1'b1;
+    for (int unsigned s = 0; s < MaxL; s++) begin
+      fork_parent_o[s] = PathIdxW'(s);
+    end
+
+    // Add up rate-0 penalties chunk by chunk
+    if (res_node_q) begin
+      for (int unsigned p = 0; p < MaxL; p++) begin
+        zero_sum_d[p] = zero_sum_q[p] + MetricW'(sum_zero_i[p]);
+      end
+    end
+
+    unique case (state_q)
+      StIdle: begin
+        if (start_i) begin
+          ptr_reset_o = 1'b1;
+          crc_init_o = 1'b1;
+          node_idx_d = '0;
+          offset_d = '0;
+          op_level_d = n_log2_i - 4'd1;
+          op_chunk_d = '0;
+          op_g_d = 1'b0;
+          info_next_d = '0;
+          beta_level_d = '0;
+          active_d = MaxL'(1);
+          pm_d = '0;
+          beta_d = '0;
+          zero_sum_d = '0;
+          status_d = STATUS_OK;
+          state_d = StIssue;
+        end
+      end
+
+      StIssue: begin
+        op_valid_o = 1'b1;
+        if (!op_last_chunk) begin
+          op_chunk_d = op_chunk_q + 1'b1;
+        end else if (!op_at_node) begin
+          op_level_d = op_level_q - 1'b1;
+          op_chunk_d = '0;
+          op_g_d = 1'b0;
+        end else begin
+          state_d = StResult;
+        end
+      end
+
+      StResult: begin
+        unique case (node_i.cls)
+          NODE_LEAF, NODE_REP: begin
+            for (int unsigned p = 0; p < MaxL; p++) begin
+              cand_valid_d[2*p] = active_q[p];
+              cand_valid_d[2*p+1] = active_q[p];
+              cand_metric_d[2*p] = pm_q[p] + MetricW'(sum_zero_i[p]);
+              cand_metric_d[2*p+1] = pm_q[p] + MetricW'(sum_one_i[p]);
+            end
+            sort_go_d = 1'b1;
+            step_d = '0;
+            step_last_d = '0;
+            state_d = StSort;
+          end
+          NODE_RATE1, NODE_SPC: begin
+            rank_valid_o = 1'b1;
+            state_d = StRank;
+          end
+          default: state_d = StZero;
+        endcase
+      end
+
+      // Take the order, settle SPC parity and offer the first flips
+      StRank: begin
+        if ((ranked_valid_i || rank_ready_q) && !post_busy && !early_stop_q) begin
+          for (int unsigned p = 0; p < MaxL; p++) begin
+            order_d[p] = ranked_order_i[p];
+            flip_d[p] = ranked_penalty_i[p];
+            first_pos = ranked_order_i[p][0];
+            parity = ^ranked_hard_i[p];
+            if (node_i.cls == NODE_SPC && parity) begin
+              beta_d[p] = ranked_hard_i[p] ^ (PeWidth'(1) << first_pos);
+              base_pm[p] = pm_q[p] + MetricW'(ranked_penalty_i[p][0]);
+              toggled_d[p] = 1'b1;
+            end else begin
+              beta_d[p] = ranked_hard_i[p];
+              toggled_d[p] = 1'b0;
+            end
+            if (active_q[p]) begin
+              pm_d[p] = base_pm[p];
+            end
+            cand_valid_d[2*p]   = active_q[p];
+            cand_valid_d[2*p+1] = active_q[p];
+            cand_metric_d[2*p]  = base_pm[p];
+            if (node_i.cls == NODE_SPC) begin
+              cand_metric_d[2*p+1] = base_pm[p] + MetricW'(ranked_penalty_i[p][1]);
+              if (toggled_d[p]) begin
+                cand_metric_d[2*p+1] = cand_metric_d[2*p+1] - MetricW'(ranked_penalty_i[p][0]);
+              end else begin
+                cand_metric_d[2*p+1] = cand_metric_d[2*p+1] + MetricW'(ranked_penalty_i[p][0]);
+              end
+            end else begin
+              cand_metric_d[2*p+1] = base_pm[p] + MetricW'(ranked_penalty_i[p][0]);
+            end
+          end
+          if (node_i.cls == NODE_SPC) begin
+            step_d = StepW'(1);
+            step_last_d = (node_size_clip < (PosW + 1)'(list_count_q)) ?
+                StepW'(node_size_clip - 1'b1) : StepW'(list_count_q - 1'b1);
+          end else begin
+            step_d = '0;
+            step_last_d = (node_size_clip < (PosW + 1)'(list_count_q - 1'b1)) ?
+                StepW'(node_size_clip - 1'b1) : StepW'(list_count_q - 2'd2);
+          end
+          sort_go_d = 1'b1;
+          state_d   = StSort;
+        end
+      end
+
+      StSort: begin
+        if (sorted_valid_i) begin
+          if (!post_busy && !early_stop_q) begin
+            apply_now = 1'b1;
+          end else begin
+            state_d = StApply;
+          end
+        end
+      end
+
+      StApply: begin
+        if (!post_busy && !early_stop_q) begin
+          apply_now = 1'b1;
+        end
+      end
+
+      StZero: begin
+        if (!post_busy && !early_stop_q) begin
+          for (int unsigned p = 0; p < MaxL; p++) begin
+            if (active_q[p]) begin
+              pm_d[p] = pm_q[p] + zero_sum_q[p];
+            end
+          end
+          beta_d = '0;
+          commit = 1'b1;
+        end
+      end
+
+      StDrain: begin
+        if (!post_busy && !early_stop_q) begin
+          state_d = StSelect;
+        end
+      end
+
+      // Pick the lowest passing path, or the lowest path when none passes
+      StSelect: begin
+        read_clear_o = 1'b1;
+        read_seg_d   = '0;
+        if (best_passing.found) begin
+          winner_d   = best_passing.slot;
+          metric_d   = best_passing.metric;
+          status_d   = STATUS_OK;
+          rnti_idx_d = RntiIdxNone;
+          if (!pbch_i) begin
+            for (int r = MaxRntis - 1; r >= 0; r--) begin
+              if (mask_i[best_passing.slot][r]) begin
+                rnti_idx_d = 4'(r);
+              end
+            end
+          end
+        end else begin
+          winner_d   = best_active.slot;
+          metric_d   = best_active.metric;
+          status_d   = STATUS_CRC_FAIL;
+          rnti_idx_d = RntiIdxNone;
+        end
+        state_d = StRead;
+      end
+
+      StRead: begin
+        read_valid_o = 1'b1;
+        read_seg_d   = read_seg_q + 1'b1;
+        if (read_seg_q == read_last) begin
+          state_d = StDone;
+        end
+      end
+
+      StDone: begin
+        done_o   = 1'b1;
+        active_d = '0;
+        state_d  = StIdle;
+      end
+
+      default: state_d = StIdle;
+    endcase
+
+    // Apply one fork step in the sorted order
+    if (apply_now) begin
+      fork_valid_o = 1'b1;
+      active_d = sorted_keep_i;
+      for (int unsigned s = 0; s < MaxL; s++) begin
+        parent = sorted_parent_i[s];
+        first_pos = order_q[parent][0];
+        step_pos = order_q[parent][step_q];
+        fork_parent_o[s] = sorted_keep_i[s] ? parent : PathIdxW'(s);
+        pm_d[s] = sorted_metric_i[s];
+        order_d[s] = order_q[parent];
+        flip_d[s] = flip_q[parent];
+        toggled_d[s] = toggled_q[parent];
+        unique case (node_i.cls)
+          NODE_LEAF: beta_d[s] = PeWidth'(sorted_bit_i[s]);
+          NODE_REP:  beta_d[s] = sorted_bit_i[s] ? PeWidth'((64'(1) << node_size) - 1) : '0;
+          NODE_RATE1: begin
+            beta_d[s] = beta_q[parent] ^ (PeWidth'(sorted_bit_i[s]) << step_pos);
+          end
+          default: begin
+            beta_d[s] = beta_q[parent];
+            if (sorted_bit_i[s]) begin
+              beta_d[s][step_pos] = ~beta_d[s][step_pos];
+              beta_d[s][first_pos] = ~beta_d[s][first_pos];
+              toggled_d[s] = ~toggled_q[parent];
+            end
+          end
+        endcase
+
+        // Offer the next flip of the node
+        cand_valid_d[2*s] = sorted_keep_i[s];
+        cand_valid_d[2*s+1] = sorted_keep_i[s];
+        cand_metric_d[2*s] = sorted_metric_i[s];
+        cand_metric_d[2*s+1] = sorted_metric_i[s] + MetricW'(flip_q[parent][next_step]);
+        if (node_i.cls == NODE_SPC) begin
+          if (toggled_d[s]) begin
+            cand_metric_d[2*s+1] = cand_metric_d[2*s+1] - MetricW'(flip_q[parent][0]);
+          end else begin
+            cand_metric_d[2*s+1] = cand_metric_d[2*s+1] + MetricW'(flip_q[parent][0]);
+          end
+        end
+      end
+      if (step_q != step_last_q) begin
+        step_d = next_step;
+        sort_go_d = 1'b1;
+        state_d = StSort;
+      end else begin
+        commit = 1'b1;
+      end
+    end
+
+    // Move on to the next node
+    if (commit) begin
+      node_idx_d = node_idx_q + 1'b1;
+      offset_d = offset_next;
+      info_next_d = info_next_q + 8'(info_count);
+      beta_level_d = level;
+      zero_sum_d = '0;
+      op_level_d = first_g_level;
+      op_chunk_d = '0;
+      op_g_d = 1'b1;
+      state_d = (node_idx_d == num_nodes_i) ? StDrain : StIssue;
+    end
+
+    // Stop early once the post-decision checks say so
+    if (early_stop_q && state_q != StIdle && state_q != StDone) begin
+      status_d = STATUS_EARLY_TERM;
+      metric_d = stop_metric_q;
+      rnti_idx_d = RntiIdxNone;
+      read_clear_o = 1'b1;
+      fork_valid_o = 1'b0;
+      op_valid_o = 1'b0;
+      rank_valid_o = 1'b0;
+      sort_go_d = 1'b0;
+      state_d = StDone;
+    end
+  end
+
+  assign node_addr_o = node_idx_d[NodeIdxW-1:0];
+  assign read_last   = SegIdxW'((k_i - 1'b1) >> LaneLog);
+
+  // Start the CRC and bit writes of a committed node
+  always_comb begin
+    post_d = post_q;
+    post_window_d = post_window_q;
+    early_stop_d = early_stop_q;
+    stop_metric_d = stop_metric_q;
+    unique case (post_q)
+      PostIdle: begin
+        if (commit) begin
+          post_window_d = '0;
+          post_d = (info_count != '0) ? PostBits : PostCheck;
+        end
+      end
+      PostBits: begin
+        post_window_d = post_window_q + 1'b1;
+        if ({post_window_q + 1'b1, LaneLog'(0)} >= (WindowW + LaneLog)'(post_count_q)) begin
+          post_d = PostCheck;
+        end
+      end
+      // The last node goes to the final choice, so a CRC failure there is reported as such
+      PostCheck: begin
+        stop_metric_d = best_active.metric;
+        if (!post_last_q) begin
+          if (!best_active.found || !best_passing.found) begin
+            early_stop_d = 1'b1;
+          end
+          if (post_chk_q != 2'd0 && best_active.metric > term_thr_i[post_chk_q-1'b1]) begin
+            early_stop_d = 1'b1;
+          end
+        end
+        post_d = PostIdle;
+      end
+      default: post_d = PostIdle;
+    endcase
+    if (state_q == StIdle || state_q == StDone) begin
+      post_d = PostIdle;
+      early_stop_d = 1'b0;
+    end
+  end
+
+  // Read the info map at the window base
+  assign window_base = (post_q == PostBits) ? post_base_q + 8'({post_window_q, LaneLog'(0)}) :
+      8'({read_seg_q, LaneLog'(0)});
+
+  always_comb begin
+    logic [7:0] block;
+    block = window_base >> LaneLog;
+    for (int unsigned q = 0; q < 2 * Lanes; q++) begin
+      block_info[q] = '0;
+      for (int unsigned b = 0; b < NumBlocks; b++) begin
+        if (block == 8'(b) && b * Lanes + q < MaxK) begin
+          block_info[q] = info_i[b*Lanes+q];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < Lanes; q++) begin
+      lane_info_o[q] = block_info[32'(window_base[LaneLog-1:0])+q];
+    end
+  end
+
+  // Find the info bits of the node in each path's decisions
+  always_comb begin
+    logic [PeWidth-1:0] leaf_bits;
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      leaf_bits = polar_transform(beta_q[p]);
+      unique case (post_cls_q)
+        NODE_SPC: info_bits[p] = leaf_bits >> 1;
+        NODE_REP: info_bits[p] = leaf_bits >> ((1 << post_level_q) - 1);
+        default:  info_bits[p] = leaf_bits;
+      endcase
+      lane_bit_o[p] = Lanes'(info_bits[p] >> {post_window_q, LaneLog'(0)});
+    end
+    for (int unsigned q = 0; q < Lanes; q++) begin
+      if (post_q == PostBits) begin
+        lane_valid_o[q] = {post_window_q, LaneLog'(0)} + (WindowW + LaneLog)'(q) <
+            (WindowW + LaneLog)'(post_count_q);
+      end else begin
+        lane_valid_o[q] = 32'(window_base) + q < 32'(k_i);
+      end
+    end
+  end
+
+  assign bits_valid_o = post_q == PostBits;
+  assign bits_base_o  = window_base;
+  assign read_slot_o  = winner_q;
+  assign read_seg_o   = read_seg_q;
+
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      post_q <= PostIdle;
+      list_count_q <= CountW'(2);
+      node_idx_q <= '0;
+      offset_q <= '0;
+      op_level_q <= '0;
+      op_chunk_q <= '0;
+      op_g_q <= 1'b0;
+      res_node_q <= 1'b0;
+      step_q <= '0;
+      step_last_q <= '0;
+      rank_ready_q <= 1'b0;
+      info_next_q <= '0;
+      beta_level_q <= '0;
+      active_q <= '0;
+      sort_go_q <= 1'b0;
+      post_cls_q <= NODE_RATE0;
+      post_level_q <= '0;
+      post_base_q <= '0;
+      post_count_q <= '0;
+      post_window_q <= '0;
+      post_chk_q <= '0;
+      post_last_q <= 1'b0;
+      early_stop_q <= 1'b0;
+      read_seg_q <= '0;
+      winner_q <= '0;
+      status_q <= STATUS_OK;
+      rnti_idx_q <= RntiIdxNone;
+      metric_q <= '0;
+      cycles_q <= '0;
+      counting_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      post_q <= post_d;
+      node_idx_q <= node_idx_d;
+      offset_q <= offset_d;
+      op_level_q <= op_level_d;
+      op_chunk_q <= op_chunk_d;
+      op_g_q <= op_g_d;
+      res_node_q <= op_valid_o && op_at_node;
+      step_q <= step_d;
+      step_last_q <= step_last_d;
+      info_next_q <= info_next_d;
+      beta_level_q <= beta_level_d;
+      active_q <= active_d;
+      sort_go_q <= sort_go_d;
+      post_window_q <= post_window_d;
+      early_stop_q <= early_stop_d;
+      read_seg_q <= read_seg_d;
+      winner_q <= winner_d;
+      status_q <= status_d;
+      rnti_idx_q <= rnti_idx_d;
+      metric_q <= metric_d;
+
+      if (state_q == StIdle && start_i) begin
+        unique case (list_size_i)
+          LIST_4:  list_count_q <= CountW'(4);
+          LIST_8:  list_count_q <= CountW'(8);
+          default: list_count_q <= CountW'(2);
+        endcase
+      end
+
+      if (state_q == StResult) begin
+        rank_ready_q <= 1'b0;
+      end else if (ranked_valid_i) begin
+        rank_ready_q <= 1'b1;
+      end
+
+      if (commit) begin
+        post_cls_q   <= node_i.cls;
+        post_level_q <= level;
+        post_base_q  <= info_next_q;
+        post_count_q <= info_count;
+        post_chk_q   <= node_i.chk;
+        post_last_q  <= node_idx_d == num_nodes_i;
+      end
+
+      // Count cycles from the first operation to the result
+      if (state_q == StIdle && start_i) begin
+        cycles_q   <= '0;
+        counting_q <= 1'b0;
+      end else if (op_valid_o || counting_q) begin
+        counting_q <= !done_o;
+        if (!done_o && cycles_q != '1) begin
+          cycles_q <= cycles_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pm_q <= pm_d;
+    beta_q <= beta_d;
+    order_q <= order_d;
+    flip_q <= flip_d;
+    toggled_q <= toggled_d;
+    zero_sum_q <= zero_sum_d;
+    cand_valid_q <= cand_valid_d;
+    cand_metric_q <= cand_metric_d;
+    stop_metric_q <= stop_metric_d;
+  end
+
+  // Outputs
+  assign op_g_o = op_g_q;
+  assign op_level_o = op_level_q;
+  assign op_chunk_o = op_chunk_q;
+  assign path_active_o = active_q;
+  assign node_level_o = level;
+  assign sort_size_o = list_count_q;
+  assign sort_valid_o = sort_go_q;
+  assign cand_valid_o = cand_valid_q;
+  assign cand_metric_o = cand_metric_q;
+  assign beta_level_o = beta_level_q;
+  assign beta_o = beta_q;
+  assign status_o = status_q;
+  assign rnti_idx_o = rnti_idx_q;
+  assign metric_o = metric_q;
+  assign cycles_o = cycles_q;
+  assign busy_o = state_q != StIdle;
+
+`ifndef CB_ASSERT_OFF
+  logic [MaxL-1:0] active_prefix;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      active_prefix[p] = active_q == MaxL'((1 << p) - 1) || active_q == MaxL'((1 << (p + 1)) - 1);
+    end
+  end
+
+  `CB_ASSERT(ctrl_start_idle, start_i |-> state_q == StIdle)
+  `CB_ASSERT(ctrl_res_follows_op, res_valid_i == $past(op_valid_o))
+  `CB_ASSERT(ctrl_fork_not_op, !(fork_valid_o && op_valid_o))
+  `CB_ASSERT(ctrl_active_slots, |active_prefix)
+  `CB_ASSERT(ctrl_active_within_list, $countones(active_q) <= 32'(list_count_q))
+  `CB_ASSERT(ctrl_sorted_in_state, sorted_valid_i |-> state_q inside {StSort, StDone, StIdle})
+  `CB_ASSERT(ctrl_ranked_in_state, ranked_valid_i |-> state_q inside {StRank, StDone, StIdle})
+  `CB_ASSERT(ctrl_level_below_root, state_q == StIssue |-> op_level_q < n_log2_i)
+  `CB_ASSERT(ctrl_node_fits, state_q == StIssue |-> level <= op_level_q)
+  `CB_ASSERT(ctrl_fast_node_size,
+             state_q == StResult && node_i.cls != NODE_RATE0 |-> level <= 4'(PosW))
+  `CB_ASSERT(ctrl_list_size, start_i |-> list_size_i != LIST_NONE)
+  `CB_ASSERT(ctrl_done_pulse, done_o |=> !done_o && !busy_o)
+  `CB_ASSERT(ctrl_nodes_present, start_i |-> num_nodes_i != '0)
+`endif
+
+endmodule
