@@ -124,6 +124,15 @@ int cbm_pair_record(const cbm_job_t *job, int pair, const int8_t *fill, int unit
 int cbm_job_records(const cbm_job_t *job, const int8_t *fill, int unit_count,
                     const cbm_snapshot_t *snapshot, uint8_t *records);
 
+/*
+ * The same for DPI-C, in 32-bit words only. job holds header0, header1, size[4],
+ * rnti[8] and cand[256] (270 words), fill one LLR per word, images 256 words per set
+ * (little-endian, 16 sets) and record 8 words, word 0 holding record bits 31 to 0.
+ */
+int cbm_dpi_pair_record(const int *job, int pair, const int *fill, int unit_count,
+                        int generation, int set_valid, const int *boundary, const int *images,
+                        int *record);
+
 /* When set, the stop checks also run after the last node (default off) */
 void cbm_set_terminate_on_last(int enable);
 

@@ -100,6 +100,9 @@ def library():
         _library.cbm_decode_indices.argtypes = _library.cbm_decode_pair.argtypes
         _library.cbm_job_records.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_int,
                                              ctypes.c_void_p, ctypes.c_void_p]
+        _library.cbm_dpi_pair_record.argtypes = (
+            [ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p] + [ctypes.c_int] * 3
+            + [ctypes.c_void_p] * 3)
     return _library
 
 

@@ -1,6 +1,7 @@
 // Job model: pairs and result records
 
 #include <cstring>
+#include <vector>
 
 #include "cbm.h"
 #include "cbm_model.h"
@@ -117,6 +118,38 @@ int cbm_job_records(const cbm_job_t *job, const int8_t *fill, int unit_count,
   for (int p = 0; p < pairs; p++)
     cbm_pair_record(job, p, fill, unit_count, snapshot, records + CBM_RECORD_BYTES * p);
   return pairs;
+}
+
+int cbm_dpi_pair_record(const int *job, int pair, const int *fill, int unit_count,
+                        int generation, int set_valid, const int *boundary, const int *images,
+                        int *record) {
+  cbm_job_t words;
+  words.header0 = job[0];
+  words.header1 = job[1];
+  for (int s = 0; s < 4; s++) words.size[s] = job[2 + s];
+  for (int r = 0; r < 8; r++) words.rnti[r] = job[6 + r];
+  for (int c = 0; c < 256; c++) words.cand[c] = job[14 + c];
+
+  // Repack the LLRs and images as bytes
+  int units = unit_count < 0 ? 0 : (unit_count > 255 ? 255 : unit_count);
+  std::vector<int8_t> llr(cbm::kLlrsPerCce * units);
+  for (size_t k = 0; k < llr.size(); k++) llr[k] = static_cast<int8_t>(fill[k]);
+  std::vector<uint8_t> store(CBM_NUM_SETS * CBM_IMAGE_BYTES);
+  for (size_t i = 0; i < store.size(); i++)
+    store[i] = static_cast<uint8_t>(static_cast<uint32_t>(images[i / 4]) >> (8 * (i % 4)));
+
+  cbm_snapshot_t snapshot;
+  snapshot.generation = generation;
+  snapshot.set_valid = set_valid;
+  for (int b = 0; b < CBM_NUM_BOUNDARIES; b++) snapshot.boundary[b] = boundary[b] & 0xFFF;
+  snapshot.images = store.data();
+
+  uint8_t bytes[CBM_RECORD_BYTES];
+  int status = cbm_pair_record(&words, pair, llr.data(), units, &snapshot, bytes);
+  for (int w = 0; w < CBM_RECORD_BYTES / 4; w++)
+    record[w] = static_cast<int>(bytes[4 * w] | bytes[4 * w + 1] << 8 | bytes[4 * w + 2] << 16 |
+                                 static_cast<uint32_t>(bytes[4 * w + 3]) << 24);
+  return status;
 }
 
 }  // extern "C"

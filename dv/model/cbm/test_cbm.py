@@ -271,6 +271,22 @@ def check_jobs(checker):
     checker.check(all((value >> 44) & 0xF == 0xF and value >> 64 == 0
                       for value, s in zip(fields, status) if s == 3), "invalid records are empty")
 
+    # The word interface for DPI-C gives the same records
+    words = np.array([job.header0, job.header1] + list(job.size) + list(job.rnti)
+                     + list(job.cand), dtype=np.uint32).view(np.int32)
+    store = bytearray(16 * 1024)
+    for number, data in images.items():
+        store[1024 * number:1024 * (number + 1)] = data
+    image_words = np.frombuffer(bytes(store), dtype="<i4").copy()
+    fill_words = np.ascontiguousarray(fill, dtype=np.int32)
+    bound_words = np.array(bounds, dtype=np.int32)
+    for pair, record in enumerate(records):
+        out = np.zeros(8, dtype=np.int32)
+        cbm.library().cbm_dpi_pair_record(
+            words.ctypes.data, pair, fill_words.ctypes.data, units, 9, 0b11,
+            bound_words.ctypes.data, image_words.ctypes.data, out.ctypes.data)
+        checker.check(out.astype("<i4").tobytes() == record, f"word interface, pair {pair}")
+
     # An unmapped chosen set reports no-table with the set and generation
     records = cbm.job_records(job, fill, units, 9, 0b01, bounds, images)
     value = int.from_bytes(records[0], "little")
