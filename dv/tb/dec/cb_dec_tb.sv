@@ -7,6 +7,7 @@ module cb_dec_tb;
   localparam int unsigned CrcPoly = 24'hb2b117;
   localparam int unsigned TimeoutCycles = 5000;
   localparam int unsigned FullCycleLimit = 1500;
+  localparam int unsigned RandomCases = 40;
 
   import "DPI-C" function void dec_model_image_byte(
     input int index,
@@ -368,6 +369,29 @@ module cb_dec_tb;
       case_t noise;
       noise = '{"noise-l8", 140, 0, 2, 8, 2, 50, 50, "uniform4_08.bin"};
       run_case(noise, -1);
+    end
+
+    // Random codes, list sizes and noise
+    for (int i = 0; i < RandomCases; i++) begin
+      case_t random_case;
+      int sizes[3];
+      sizes = '{2, 4, 8};
+      random_case.name = $sformatf("random-%0d", i);
+      random_case.pbch = ($urandom_range(7) == 0);
+      random_case.a_len = random_case.pbch ? 32 : $urandom_range(12, 140);
+      random_case.al_log2 = random_case.pbch ? 3 : $urandom_range(4);
+      while (!random_case.pbch && dec_model_code(
+          random_case.a_len, 0, 1 << random_case.al_log2
+      ) < 0) begin
+        random_case.al_log2++;
+      end
+      random_case.list_size = sizes[$urandom_range(2)];
+      random_case.rnti_count = $urandom_range(1, 8);
+      random_case.flip_percent = $urandom_range(12);
+      random_case.weak_percent = $urandom_range(40);
+      random_case.image = $sformatf("%s_%02d.bin", ($urandom_range(1) == 1) ? "ib4" : "uniform4",
+                                    $urandom_range(15));
+      run_case(random_case, $urandom_range(random_case.rnti_count) - 1);
     end
 
     $display("cb_dec_tb: %0d decodes, full decode at N 512 K 164 L 8 took %0d cycles", decodes,
