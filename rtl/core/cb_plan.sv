@@ -280,7 +280,7 @@ module cb_plan
     end
   end
 
-  `CB_ASSERT(InfoLeavesEqualK, tree_done |-> info_leaves_q == (KW + 1)'(build_q.k))
+  `CB_ASSERT(InfoLeavesEqualK, tree_done |=> info_leaves_q == (KW + 1)'(build_q.k))
   `CB_ASSERT(BuildWithinBudget, build_cycles_q < 10'd600)
 `endif
 

@@ -50,7 +50,8 @@ module cb_plan_frozen
   logic check_valid_q;
   logic [Lanes-1:0] check_eligible_q;
   logic [Lanes-1:0][LogMaxN-1:0] check_index_q;
-  logic [KW-1:0] count_q;
+  logic [Lanes-1:0][LaneCountW-1:0] check_ahead_q;
+  logic [KW-1:0] remaining_q;
   logic [MaxN-1:0] mask_q;
   logic done_q;
 
@@ -64,6 +65,7 @@ module cb_plan_frozen
   logic last_beat;
   logic [Lanes-1:0] eligible;
   logic [Lanes-1:0] take;
+  logic [Lanes-1:0][LaneCountW-1:0] ahead;
   logic [LaneCountW-1:0] taken;
 
   // Code lengths and pre-freezing limits of 3GPP TS 38.212, 5.3.1.2
@@ -98,7 +100,7 @@ module cb_plan_frozen
     end else begin
       if (issue_q) begin
         beat_q <= beat_q + BeatW'(1);
-        if (last_beat || count_q >= k_i) begin
+        if (last_beat || remaining_q == '0) begin
           issue_q <= 1'b0;
         end
       end
@@ -144,14 +146,28 @@ module cb_plan_frozen
     assign eligible[lane] = fetch_index_q[lane] < RankW'(code_size) && !prefrozen;
   end
 
+  // Count the eligible lanes ahead of each lane
+  always_comb begin
+    logic [LaneCountW-1:0] running;
+    running = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      ahead[lane] = running;
+      if (eligible[lane]) begin
+        running = running + LaneCountW'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_valid_q <= 1'b0;
       check_eligible_q <= '0;
+      check_ahead_q <= '0;
       check_index_q <= '0;
     end else begin
       check_valid_q <= fetch_valid_q && !start_i;
       check_eligible_q <= eligible;
+      check_ahead_q <= ahead;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         check_index_q[lane] <= LogMaxN'(fetch_index_q[lane]);
       end
@@ -160,28 +176,25 @@ module cb_plan_frozen
 
   // Take the eligible channels in rank order while fewer than K are taken
   always_comb begin
-    logic [KW-1:0] running;
-    running = count_q;
-    take = '0;
+    take  = '0;
     taken = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (check_valid_q && check_eligible_q[lane] && running < k_i) begin
+      if (check_valid_q && check_eligible_q[lane] && KW'(check_ahead_q[lane]) < remaining_q) begin
         take[lane] = 1'b1;
         taken = taken + LaneCountW'(1);
-        running = running + KW'(1);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      mask_q  <= '0;
+      remaining_q <= '0;
+      mask_q <= '0;
     end else if (start_i) begin
-      count_q <= '0;
-      mask_q  <= '0;
+      remaining_q <= k_i;
+      mask_q <= '0;
     end else begin
-      count_q <= count_q + KW'(taken);
+      remaining_q <= remaining_q - KW'(taken);
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         if (take[lane]) begin
           mask_q[check_index_q[lane]] <= 1'b1;
@@ -204,7 +217,7 @@ module cb_plan_frozen
 
   `CB_ASSERT_INIT(LanesDivideRanks, (NumRanks % Lanes) == 0 && Lanes >= 1)
   `CB_ASSERT(CodeSizeInRange, busy_q |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
-  `CB_ASSERT(KFound, done_o |-> count_q == k_i)
+  `CB_ASSERT(KFound, done_o |-> remaining_q == '0)
   `CB_ASSERT(NoStartWhileBusy, start_i |-> !busy_q || done_q)
   `CB_ASSERT_KNOWN(DoneKnown, done_o)
 

@@ -26,6 +26,9 @@ module cb_plan_tree
   logic [PosW-1:0] offset_q;
   logic [NodeIdxW:0] count_q;
   logic done_q;
+  logic node_we_q;
+  logic [NodeIdxW-1:0] node_addr_q;
+  node_t node_q;
 
   logic [PosW-1:0] code_size;
   logic [LevelSlots-1:0] pick_rate0;
@@ -158,7 +161,7 @@ module cb_plan_tree
       count_q  <= '0;
       done_q   <= 1'b0;
     end else begin
-      done_q <= busy_q && last_node;
+      done_q <= busy_q && !start_i && last_node;
       if (start_i) begin
         busy_q   <= 1'b1;
         offset_q <= '0;
@@ -173,9 +176,22 @@ module cb_plan_tree
     end
   end
 
-  assign node_we_o = busy_q;
-  assign node_addr_o = count_q[NodeIdxW-1:0];
-  assign node_o = '{cls: node_class, level: level, chk: checkpoint};
+  // Register the write, which is the last node when done_o is high
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_we_q <= 1'b0;
+      node_addr_q <= '0;
+      node_q <= '0;
+    end else begin
+      node_we_q <= busy_q && !start_i;
+      node_addr_q <= count_q[NodeIdxW-1:0];
+      node_q <= '{cls: node_class, level: level, chk: checkpoint};
+    end
+  end
+
+  assign node_we_o = node_we_q;
+  assign node_addr_o = node_addr_q;
+  assign node_o = node_q;
   assign done_o = done_q;
   assign num_nodes_o = count_q;
 
