@@ -1,10 +1,10 @@
 // Decoder core testbench
 
 module cb_core_tb;
-  import cb_pkg::*;
-
   timeunit 1ns;
   timeprecision 1ps;
+
+  import cb_pkg::*;
 
   localparam int unsigned MaxLatency = 3;
   localparam int unsigned PairFields = 64;
