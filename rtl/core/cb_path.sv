@@ -85,6 +85,20 @@ module cb_path
   logic [MaxL-1:0][Lanes-1:0] lane_bit;
   logic [MaxL-1:0] fail;
   logic [MaxL-1:0][MaxRntis-1:0] mask;
+  logic commit;
+  node_class_e commit_cls;
+  logic [3:0] commit_level;
+  logic [1:0] commit_chk;
+  logic [7:0] commit_base;
+  logic [PosW:0] commit_count;
+  logic commit_last;
+  logic post_clear;
+  logic post_busy;
+  logic early_stop;
+  logic [MetricW-1:0] stop_metric;
+  logic best_active_found;
+  logic [MetricW-1:0] best_active_metric;
+  logic best_passing_found;
   logic read_clear;
   logic read_valid;
   logic [PathIdxW-1:0] read_slot;
@@ -93,64 +107,102 @@ module cb_path
   cb_path_ctrl #(
       .Lanes(Lanes)
   ) u_ctrl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (start_i),
-      .list_size_i     (list_size_i),
-      .pbch_i          (pbch_i),
-      .n_log2_i        (n_log2_i),
-      .k_i             (k_i),
-      .num_nodes_i     (num_nodes_i),
-      .node_addr_o     (node_addr_o),
-      .node_i          (node_i),
-      .info_i          (info_i),
-      .term_thr_i      (term_thr_i),
-      .op_valid_o      (op_valid_o),
-      .op_g_o          (op_g_o),
-      .op_level_o      (op_level_o),
-      .op_chunk_o      (op_chunk_o),
-      .path_active_o   (path_active_o),
-      .res_valid_i     (res_valid_i),
-      .ptr_reset_o     (ptr_reset_o),
-      .fork_valid_o    (fork_valid_o),
-      .fork_parent_o   (fork_parent_o),
-      .node_level_o    (node_level),
-      .sum_zero_i      (sum_zero),
-      .sum_one_i       (sum_one),
-      .sort_size_o     (sort_size),
-      .sort_valid_o    (sort_valid),
-      .cand_valid_o    (cand_valid),
-      .cand_metric_o   (cand_metric),
-      .sorted_valid_i  (sorted_valid),
-      .sorted_keep_i   (sorted_keep),
-      .sorted_parent_i (sorted_parent),
-      .sorted_bit_i    (sorted_bit),
-      .sorted_metric_i (sorted_metric),
-      .rank_valid_o    (rank_valid),
-      .ranked_valid_i  (ranked_valid),
-      .ranked_order_i  (ranked_order),
-      .ranked_penalty_i(ranked_penalty),
-      .ranked_hard_i   (ranked_hard),
-      .beta_level_o    (beta_level),
-      .beta_o          (beta),
-      .crc_init_o      (crc_init),
-      .bits_valid_o    (bits_valid),
-      .bits_base_o     (bits_base),
-      .lane_valid_o    (lane_valid),
-      .lane_info_o     (lane_info),
-      .lane_bit_o      (lane_bit),
-      .fail_i          (fail),
-      .mask_i          (mask),
-      .read_clear_o    (read_clear),
-      .read_valid_o    (read_valid),
-      .read_slot_o     (read_slot),
-      .read_seg_o      (read_seg),
-      .done_o          (done_o),
-      .status_o        (status_o),
-      .rnti_idx_o      (rnti_idx_o),
-      .metric_o        (metric_o),
-      .cycles_o        (cycles_o),
-      .busy_o          (busy_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start_i),
+      .list_size_i         (list_size_i),
+      .pbch_i              (pbch_i),
+      .n_log2_i            (n_log2_i),
+      .k_i                 (k_i),
+      .num_nodes_i         (num_nodes_i),
+      .node_addr_o         (node_addr_o),
+      .node_i              (node_i),
+      .op_valid_o          (op_valid_o),
+      .op_g_o              (op_g_o),
+      .op_level_o          (op_level_o),
+      .op_chunk_o          (op_chunk_o),
+      .path_active_o       (path_active_o),
+      .res_valid_i         (res_valid_i),
+      .ptr_reset_o         (ptr_reset_o),
+      .fork_valid_o        (fork_valid_o),
+      .fork_parent_o       (fork_parent_o),
+      .node_level_o        (node_level),
+      .sum_zero_i          (sum_zero),
+      .sum_one_i           (sum_one),
+      .sort_size_o         (sort_size),
+      .sort_valid_o        (sort_valid),
+      .cand_valid_o        (cand_valid),
+      .cand_metric_o       (cand_metric),
+      .sorted_valid_i      (sorted_valid),
+      .sorted_keep_i       (sorted_keep),
+      .sorted_parent_i     (sorted_parent),
+      .sorted_bit_i        (sorted_bit),
+      .sorted_metric_i     (sorted_metric),
+      .rank_valid_o        (rank_valid),
+      .ranked_valid_i      (ranked_valid),
+      .ranked_order_i      (ranked_order),
+      .ranked_penalty_i    (ranked_penalty),
+      .ranked_hard_i       (ranked_hard),
+      .beta_level_o        (beta_level),
+      .beta_o              (beta),
+      .crc_init_o          (crc_init),
+      .commit_o            (commit),
+      .commit_cls_o        (commit_cls),
+      .commit_level_o      (commit_level),
+      .commit_chk_o        (commit_chk),
+      .commit_base_o       (commit_base),
+      .commit_count_o      (commit_count),
+      .commit_last_o       (commit_last),
+      .post_clear_o        (post_clear),
+      .post_busy_i         (post_busy),
+      .early_stop_i        (early_stop),
+      .stop_metric_i       (stop_metric),
+      .best_active_found_o (best_active_found),
+      .best_active_metric_o(best_active_metric),
+      .best_passing_found_o(best_passing_found),
+      .fail_i              (fail),
+      .mask_i              (mask),
+      .read_clear_o        (read_clear),
+      .read_valid_o        (read_valid),
+      .read_slot_o         (read_slot),
+      .read_seg_o          (read_seg),
+      .done_o              (done_o),
+      .status_o            (status_o),
+      .rnti_idx_o          (rnti_idx_o),
+      .metric_o            (metric_o),
+      .cycles_o            (cycles_o),
+      .busy_o              (busy_o)
+  );
+
+  cb_path_post #(
+      .Lanes(Lanes)
+  ) u_post (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (post_clear),
+      .k_i                 (k_i),
+      .info_i              (info_i),
+      .term_thr_i          (term_thr_i),
+      .commit_i            (commit),
+      .commit_cls_i        (commit_cls),
+      .commit_level_i      (commit_level),
+      .commit_base_i       (commit_base),
+      .commit_count_i      (commit_count),
+      .commit_chk_i        (commit_chk),
+      .commit_last_i       (commit_last),
+      .beta_i              (beta),
+      .best_active_found_i (best_active_found),
+      .best_active_metric_i(best_active_metric),
+      .best_passing_found_i(best_passing_found),
+      .busy_o              (post_busy),
+      .early_stop_o        (early_stop),
+      .stop_metric_o       (stop_metric),
+      .read_seg_i          (read_seg),
+      .bits_valid_o        (bits_valid),
+      .bits_base_o         (bits_base),
+      .lane_valid_o        (lane_valid),
+      .lane_info_o         (lane_info),
+      .lane_bit_o          (lane_bit)
   );
 
   cb_path_pen u_pen (

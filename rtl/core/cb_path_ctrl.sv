@@ -10,81 +10,86 @@ module cb_path_ctrl
     localparam int unsigned CountW = $clog2(MaxL + 1),
     localparam int unsigned SumW = MetricEntryW + $clog2(PeWidth),
     localparam int unsigned NumCands = 2 * MaxL,
-    localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1)
+    localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1),
+    localparam int unsigned InfoCountW = PosW + 1
 ) (
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  logic                                                         start_i,
     input  list_e                                                        list_size_i,
     input  logic                                                         pbch_i,
-    input  logic    [               3:0]                                 n_log2_i,
-    input  logic    [            KW-1:0]                                 k_i,
-    input  logic    [        NodeIdxW:0]                                 num_nodes_i,
-    output logic    [      NodeIdxW-1:0]                                 node_addr_o,
+    input  logic        [           3:0]                                 n_log2_i,
+    input  logic        [        KW-1:0]                                 k_i,
+    input  logic        [    NodeIdxW:0]                                 num_nodes_i,
+    output logic        [  NodeIdxW-1:0]                                 node_addr_o,
     input  node_t                                                        node_i,
-    input  info_t   [          MaxK-1:0]                                 info_i,
-    input  logic    [NumCheckpoints-1:0][ MetricW-1:0]                   term_thr_i,
     // PE array
     output logic                                                         op_valid_o,
     output logic                                                         op_g_o,
-    output logic    [               3:0]                                 op_level_o,
-    output logic    [               3:0]                                 op_chunk_o,
-    output logic    [          MaxL-1:0]                                 path_active_o,
+    output logic        [           3:0]                                 op_level_o,
+    output logic        [           3:0]                                 op_chunk_o,
+    output logic        [      MaxL-1:0]                                 path_active_o,
     input  logic                                                         res_valid_i,
     output logic                                                         ptr_reset_o,
     output logic                                                         fork_valid_o,
-    output logic    [          MaxL-1:0][PathIdxW-1:0]                   fork_parent_o,
+    output logic        [      MaxL-1:0][PathIdxW-1:0]                   fork_parent_o,
     // Node penalties
-    output logic    [               3:0]                                 node_level_o,
-    input  logic    [          MaxL-1:0][    SumW-1:0]                   sum_zero_i,
-    input  logic    [          MaxL-1:0][    SumW-1:0]                   sum_one_i,
+    output logic        [           3:0]                                 node_level_o,
+    input  logic        [      MaxL-1:0][    SumW-1:0]                   sum_zero_i,
+    input  logic        [      MaxL-1:0][    SumW-1:0]                   sum_one_i,
     // Sorter
-    output logic    [        CountW-1:0]                                 sort_size_o,
+    output logic        [    CountW-1:0]                                 sort_size_o,
     output logic                                                         sort_valid_o,
-    output logic    [      NumCands-1:0]                                 cand_valid_o,
-    output logic    [      NumCands-1:0][ MetricW-1:0]                   cand_metric_o,
+    output logic        [  NumCands-1:0]                                 cand_valid_o,
+    output logic        [  NumCands-1:0][ MetricW-1:0]                   cand_metric_o,
     input  logic                                                         sorted_valid_i,
-    input  logic    [          MaxL-1:0]                                 sorted_keep_i,
-    input  logic    [          MaxL-1:0][PathIdxW-1:0]                   sorted_parent_i,
-    input  logic    [          MaxL-1:0]                                 sorted_bit_i,
-    input  logic    [          MaxL-1:0][ MetricW-1:0]                   sorted_metric_i,
+    input  logic        [      MaxL-1:0]                                 sorted_keep_i,
+    input  logic        [      MaxL-1:0][PathIdxW-1:0]                   sorted_parent_i,
+    input  logic        [      MaxL-1:0]                                 sorted_bit_i,
+    input  logic        [      MaxL-1:0][ MetricW-1:0]                   sorted_metric_i,
     // Reliability order
     output logic                                                         rank_valid_o,
     input  logic                                                         ranked_valid_i,
-    input  logic    [          MaxL-1:0][    MaxL-1:0][        PosW-1:0] ranked_order_i,
-    input  logic    [          MaxL-1:0][    MaxL-1:0][MetricEntryW-1:0] ranked_penalty_i,
-    input  logic    [          MaxL-1:0][ PeWidth-1:0]                   ranked_hard_i,
+    input  logic        [      MaxL-1:0][    MaxL-1:0][        PosW-1:0] ranked_order_i,
+    input  logic        [      MaxL-1:0][    MaxL-1:0][MetricEntryW-1:0] ranked_penalty_i,
+    input  logic        [      MaxL-1:0][ PeWidth-1:0]                   ranked_hard_i,
     // Partial sums
-    output logic    [               3:0]                                 beta_level_o,
-    output logic    [          MaxL-1:0][ PeWidth-1:0]                   beta_o,
+    output logic        [           3:0]                                 beta_level_o,
+    output logic        [      MaxL-1:0][ PeWidth-1:0]                   beta_o,
     // CRC and decoded bits
     output logic                                                         crc_init_o,
-    output logic                                                         bits_valid_o,
-    output logic    [               7:0]                                 bits_base_o,
-    output logic    [         Lanes-1:0]                                 lane_valid_o,
-    output info_t   [         Lanes-1:0]                                 lane_info_o,
-    output logic    [          MaxL-1:0][   Lanes-1:0]                   lane_bit_o,
-    input  logic    [          MaxL-1:0]                                 fail_i,
-    input  logic    [          MaxL-1:0][MaxRntis-1:0]                   mask_i,
+    output logic                                                         commit_o,
+    output node_class_e                                                  commit_cls_o,
+    output logic        [           3:0]                                 commit_level_o,
+    output logic        [           1:0]                                 commit_chk_o,
+    output logic        [           7:0]                                 commit_base_o,
+    output logic        [InfoCountW-1:0]                                 commit_count_o,
+    output logic                                                         commit_last_o,
+    output logic                                                         post_clear_o,
+    input  logic                                                         post_busy_i,
+    input  logic                                                         early_stop_i,
+    input  logic        [   MetricW-1:0]                                 stop_metric_i,
+    output logic                                                         best_active_found_o,
+    output logic        [   MetricW-1:0]                                 best_active_metric_o,
+    output logic                                                         best_passing_found_o,
+    input  logic        [      MaxL-1:0]                                 fail_i,
+    input  logic        [      MaxL-1:0][MaxRntis-1:0]                   mask_i,
     output logic                                                         read_clear_o,
     output logic                                                         read_valid_o,
-    output logic    [      PathIdxW-1:0]                                 read_slot_o,
-    output logic    [       SegIdxW-1:0]                                 read_seg_o,
+    output logic        [  PathIdxW-1:0]                                 read_slot_o,
+    output logic        [   SegIdxW-1:0]                                 read_seg_o,
     // Result
     output logic                                                         done_o,
     output status_e                                                      status_o,
-    output logic    [               3:0]                                 rnti_idx_o,
-    output logic    [       MetricW-1:0]                                 metric_o,
-    output logic    [       CyclesW-1:0]                                 cycles_o,
+    output logic        [           3:0]                                 rnti_idx_o,
+    output logic        [   MetricW-1:0]                                 metric_o,
+    output logic        [   CyclesW-1:0]                                 cycles_o,
     output logic                                                         busy_o
 );
 
   localparam int unsigned OffsetW = LogMaxN + 1;
   localparam int unsigned StepW = $clog2(MaxL);
-  localparam int unsigned InfoCountW = PosW + 1;
   localparam int unsigned LaneLog = $clog2(Lanes);
-  localparam int unsigned WindowW = PosW - LaneLog + 1;
-  localparam int unsigned NumBlocks = (MaxK + Lanes - 1) / Lanes;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -100,11 +105,6 @@ module cb_path_ctrl
     StDone
   } state_e;
 
-  typedef enum logic [1:0] {
-    PostIdle,
-    PostBits,
-    PostCheck
-  } post_e;
 
   typedef struct packed {
     logic                found;
@@ -113,7 +113,6 @@ module cb_path_ctrl
   } best_t;
 
   state_e state_d, state_q;
-  post_e post_d, post_q;
 
   // Decode position
   logic [CountW-1:0] list_count_q;
@@ -156,22 +155,6 @@ module cb_path_ctrl
   logic [OffsetW-1:0] offset_next;
   logic [3:0] first_g_level;
 
-  // Post-decision pipeline
-  node_class_e post_cls_q;
-  logic [3:0] post_level_q;
-  logic [7:0] post_base_q;
-  logic [InfoCountW-1:0] post_count_q;
-  logic [WindowW-1:0] post_window_d, post_window_q;
-  logic [1:0] post_chk_q;
-  logic post_last_q;
-  logic post_busy;
-  logic early_stop_d, early_stop_q;
-  logic [MetricW-1:0] stop_metric_d, stop_metric_q;
-  logic [MaxL-1:0][PeWidth-1:0] info_bits;
-
-  // Window of the info map
-  logic [7:0] window_base;
-  info_t [2*Lanes-1:0] block_info;
 
   // Result
   logic [SegIdxW-1:0] read_seg_d, read_seg_q;
@@ -205,19 +188,6 @@ module cb_path_ctrl
     return stage[0];
   endfunction
 
-  // Convert a block of decisions to the bits of its leaves
-  function automatic logic [PeWidth-1:0] polar_transform(input logic [PeWidth-1:0] beta);
-    logic [PeWidth-1:0] value;
-    value = beta;
-    for (int unsigned s = 0; s < PosW; s++) begin
-      for (int unsigned i = 0; i < PeWidth; i++) begin
-        if (((i >> s) & 1) == 0) begin
-          value[i] = value[i] ^ value[i|(1<<s)];
-        end
-      end
-    end
-    return value;
-  endfunction
 
   // Decode node fields
   assign level = node_i.level;
@@ -247,10 +217,8 @@ module cb_path_ctrl
     end
   end
 
-  assign post_busy = post_q != PostIdle;
-
   // Best metrics for early termination and the final choice
-  assign best_active = find_best(active_q, pm_q);
+  assign best_active  = find_best(active_q, pm_q);
   assign best_passing = find_best(active_q & ~fail_i, pm_q);
 
   // Sequence the decode
@@ -372,7 +340,7 @@ module cb_path_ctrl
 
       // Take the order, settle SPC parity and offer the first flips
       StRank: begin
-        if ((ranked_valid_i || rank_ready_q) && !post_busy && !early_stop_q) begin
+        if ((ranked_valid_i || rank_ready_q) && !post_busy_i && !early_stop_i) begin
           for (int unsigned p = 0; p < MaxL; p++) begin
             order_d[p] = ranked_order_i[p];
             flip_d[p] = ranked_penalty_i[p];
@@ -419,7 +387,7 @@ module cb_path_ctrl
 
       StSort: begin
         if (sorted_valid_i) begin
-          if (!post_busy && !early_stop_q) begin
+          if (!post_busy_i && !early_stop_i) begin
             apply_now = 1'b1;
           end else begin
             state_d = StApply;
@@ -428,13 +396,13 @@ module cb_path_ctrl
       end
 
       StApply: begin
-        if (!post_busy && !early_stop_q) begin
+        if (!post_busy_i && !early_stop_i) begin
           apply_now = 1'b1;
         end
       end
 
       StZero: begin
-        if (!post_busy && !early_stop_q) begin
+        if (!post_busy_i && !early_stop_i) begin
           for (int unsigned p = 0; p < MaxL; p++) begin
             if (active_q[p]) begin
               pm_d[p] = pm_q[p] + zero_sum_q[p];
@@ -446,7 +414,7 @@ module cb_path_ctrl
       end
 
       StDrain: begin
-        if (!post_busy && !early_stop_q) begin
+        if (!post_busy_i && !early_stop_i) begin
           state_d = StSelect;
         end
       end
@@ -558,9 +526,9 @@ module cb_path_ctrl
     end
 
     // Stop early once the post-decision checks say so
-    if (early_stop_q && state_q != StIdle && state_q != StDone) begin
+    if (early_stop_i && state_q != StIdle && state_q != StDone) begin
       status_d = STATUS_EARLY_TERM;
-      metric_d = stop_metric_q;
+      metric_d = stop_metric_i;
       rnti_idx_d = RntiIdxNone;
       read_clear_o = 1'b1;
       fork_valid_o = 1'b0;
@@ -572,100 +540,27 @@ module cb_path_ctrl
   end
 
   assign node_addr_o = node_idx_d[NodeIdxW-1:0];
-  assign read_last   = SegIdxW'((k_i - 1'b1) >> LaneLog);
+  assign read_last = SegIdxW'((k_i - 1'b1) >> LaneLog);
 
-  // Start the CRC and bit writes of a committed node
-  always_comb begin
-    post_d = post_q;
-    post_window_d = post_window_q;
-    early_stop_d = early_stop_q;
-    stop_metric_d = stop_metric_q;
-    unique case (post_q)
-      PostIdle: begin
-        if (commit) begin
-          post_window_d = '0;
-          post_d = (info_count != '0) ? PostBits : PostCheck;
-        end
-      end
-      PostBits: begin
-        post_window_d = post_window_q + 1'b1;
-        if ({post_window_q + 1'b1, LaneLog'(0)} >= (WindowW + LaneLog)'(post_count_q)) begin
-          post_d = PostCheck;
-        end
-      end
-      // The last node goes to the final choice, so a CRC failure there is reported as such
-      PostCheck: begin
-        stop_metric_d = best_active.metric;
-        if (!post_last_q) begin
-          if (!best_active.found || !best_passing.found) begin
-            early_stop_d = 1'b1;
-          end
-          if (post_chk_q != 2'd0 && best_active.metric > term_thr_i[post_chk_q-1'b1]) begin
-            early_stop_d = 1'b1;
-          end
-        end
-        post_d = PostIdle;
-      end
-      default: post_d = PostIdle;
-    endcase
-    if (state_q == StIdle || state_q == StDone) begin
-      post_d = PostIdle;
-      early_stop_d = 1'b0;
-    end
-  end
-
-  // Read the info map at the window base
-  assign window_base = (post_q == PostBits) ? post_base_q + 8'({post_window_q, LaneLog'(0)}) :
-      8'({read_seg_q, LaneLog'(0)});
-
-  always_comb begin
-    logic [7:0] block;
-    block = window_base >> LaneLog;
-    for (int unsigned q = 0; q < 2 * Lanes; q++) begin
-      block_info[q] = '0;
-      for (int unsigned b = 0; b < NumBlocks; b++) begin
-        if (block == 8'(b) && b * Lanes + q < MaxK) begin
-          block_info[q] = info_i[b*Lanes+q];
-        end
-      end
-    end
-    for (int unsigned q = 0; q < Lanes; q++) begin
-      lane_info_o[q] = block_info[32'(window_base[LaneLog-1:0])+q];
-    end
-  end
-
-  // Find the info bits of the node in each path's decisions
-  always_comb begin
-    logic [PeWidth-1:0] leaf_bits;
-    for (int unsigned p = 0; p < MaxL; p++) begin
-      leaf_bits = polar_transform(beta_q[p]);
-      unique case (post_cls_q)
-        NODE_SPC: info_bits[p] = leaf_bits >> 1;
-        NODE_REP: info_bits[p] = leaf_bits >> ((1 << post_level_q) - 1);
-        default:  info_bits[p] = leaf_bits;
-      endcase
-      lane_bit_o[p] = Lanes'(info_bits[p] >> {post_window_q, LaneLog'(0)});
-    end
-    for (int unsigned q = 0; q < Lanes; q++) begin
-      if (post_q == PostBits) begin
-        lane_valid_o[q] = {post_window_q, LaneLog'(0)} + (WindowW + LaneLog)'(q) <
-            (WindowW + LaneLog)'(post_count_q);
-      end else begin
-        lane_valid_o[q] = 32'(window_base) + q < 32'(k_i);
-      end
-    end
-  end
-
-  assign bits_valid_o = post_q == PostBits;
-  assign bits_base_o  = window_base;
-  assign read_slot_o  = winner_q;
-  assign read_seg_o   = read_seg_q;
+  // Hand the committed node to the post-decision checks
+  assign commit_o = commit;
+  assign commit_cls_o = node_i.cls;
+  assign commit_level_o = level;
+  assign commit_chk_o = node_i.chk;
+  assign commit_base_o = info_next_q;
+  assign commit_count_o = info_count;
+  assign commit_last_o = node_idx_d == num_nodes_i;
+  assign post_clear_o = state_q == StIdle || state_q == StDone;
+  assign best_active_found_o = best_active.found;
+  assign best_active_metric_o = best_active.metric;
+  assign best_passing_found_o = best_passing.found;
+  assign read_slot_o = winner_q;
+  assign read_seg_o = read_seg_q;
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
-      post_q <= PostIdle;
       list_count_q <= CountW'(2);
       node_idx_q <= '0;
       offset_q <= '0;
@@ -680,14 +575,6 @@ module cb_path_ctrl
       beta_level_q <= '0;
       active_q <= '0;
       sort_go_q <= 1'b0;
-      post_cls_q <= NODE_RATE0;
-      post_level_q <= '0;
-      post_base_q <= '0;
-      post_count_q <= '0;
-      post_window_q <= '0;
-      post_chk_q <= '0;
-      post_last_q <= 1'b0;
-      early_stop_q <= 1'b0;
       read_seg_q <= '0;
       winner_q <= '0;
       status_q <= STATUS_OK;
@@ -697,7 +584,6 @@ module cb_path_ctrl
       counting_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      post_q <= post_d;
       node_idx_q <= node_idx_d;
       offset_q <= offset_d;
       op_level_q <= op_level_d;
@@ -710,8 +596,6 @@ module cb_path_ctrl
       beta_level_q <= beta_level_d;
       active_q <= active_d;
       sort_go_q <= sort_go_d;
-      post_window_q <= post_window_d;
-      early_stop_q <= early_stop_d;
       read_seg_q <= read_seg_d;
       winner_q <= winner_d;
       status_q <= status_d;
@@ -732,14 +616,6 @@ module cb_path_ctrl
         rank_ready_q <= 1'b1;
       end
 
-      if (commit) begin
-        post_cls_q   <= node_i.cls;
-        post_level_q <= level;
-        post_base_q  <= info_next_q;
-        post_count_q <= info_count;
-        post_chk_q   <= node_i.chk;
-        post_last_q  <= node_idx_d == num_nodes_i;
-      end
 
       // Count cycles from the first operation to the result
       if (state_q == StIdle && start_i) begin
@@ -763,7 +639,6 @@ module cb_path_ctrl
     zero_sum_q <= zero_sum_d;
     cand_valid_q <= cand_valid_d;
     cand_metric_q <= cand_metric_d;
-    stop_metric_q <= stop_metric_d;
   end
 
   // Outputs

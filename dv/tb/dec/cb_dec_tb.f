@@ -17,6 +17,7 @@
 ../../../rtl/core/cb_path_crc.sv
 ../../../rtl/core/cb_path_psum.sv
 ../../../rtl/core/cb_path_mem.sv
+../../../rtl/core/cb_path_post.sv
 ../../../rtl/core/cb_path_ctrl.sv
 ../../../rtl/core/cb_path.sv
 ../../../rtl/core/cb_dec.sv

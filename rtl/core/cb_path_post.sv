@@ -1,0 +1,205 @@
+// Post-decision CRC windows and stop checks
+
+`include "cb_assert.svh"
+
+module cb_path_post
+  import cb_pkg::*;
+#(
+    parameter int unsigned Lanes = 8,
+    localparam int unsigned PosW = $clog2(PeWidth),
+    localparam int unsigned InfoCountW = PosW + 1,
+    localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1)
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          clear_i,
+    input  logic        [            KW-1:0]              k_i,
+    input  info_t       [          MaxK-1:0]              info_i,
+    input  logic        [NumCheckpoints-1:0][MetricW-1:0] term_thr_i,
+    // Committed node
+    input  logic                                          commit_i,
+    input  node_class_e                                   commit_cls_i,
+    input  logic        [               3:0]              commit_level_i,
+    input  logic        [               7:0]              commit_base_i,
+    input  logic        [    InfoCountW-1:0]              commit_count_i,
+    input  logic        [               1:0]              commit_chk_i,
+    input  logic                                          commit_last_i,
+    input  logic        [          MaxL-1:0][PeWidth-1:0] beta_i,
+    // Path state for the checks
+    input  logic                                          best_active_found_i,
+    input  logic        [       MetricW-1:0]              best_active_metric_i,
+    input  logic                                          best_passing_found_i,
+    output logic                                          busy_o,
+    output logic                                          early_stop_o,
+    output logic        [       MetricW-1:0]              stop_metric_o,
+    // Payload readout window
+    input  logic        [       SegIdxW-1:0]              read_seg_i,
+    // CRC and decoded bits
+    output logic                                          bits_valid_o,
+    output logic        [               7:0]              bits_base_o,
+    output logic        [         Lanes-1:0]              lane_valid_o,
+    output info_t       [         Lanes-1:0]              lane_info_o,
+    output logic        [          MaxL-1:0][  Lanes-1:0] lane_bit_o
+);
+
+  localparam int unsigned LaneLog = $clog2(Lanes);
+  localparam int unsigned WindowW = PosW - LaneLog + 1;
+  localparam int unsigned NumBlocks = (MaxK + Lanes - 1) / Lanes;
+
+  typedef enum logic [1:0] {
+    PostIdle,
+    PostBits,
+    PostCheck
+  } post_e;
+
+  post_e post_d, post_q;
+  node_class_e cls_q;
+  logic [3:0] level_q;
+  logic [7:0] base_q;
+  logic [InfoCountW-1:0] count_q;
+  logic [WindowW-1:0] window_d, window_q;
+  logic [1:0] chk_q;
+  logic last_q;
+  logic early_stop_d, early_stop_q;
+  logic [MetricW-1:0] stop_metric_d, stop_metric_q;
+  logic [MaxL-1:0][PeWidth-1:0] info_bits;
+  logic [7:0] window_base;
+  info_t [2*Lanes-1:0] block_info;
+
+  // Convert a block of decisions to the bits of its leaves
+  function automatic logic [PeWidth-1:0] polar_transform(input logic [PeWidth-1:0] beta);
+    logic [PeWidth-1:0] value;
+    value = beta;
+    for (int unsigned s = 0; s < PosW; s++) begin
+      for (int unsigned i = 0; i < PeWidth; i++) begin
+        if (((i >> s) & 1) == 0) begin
+          value[i] = value[i] ^ value[i|(1<<s)];
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  // Walk the windows of a committed node, then check for an early stop
+  always_comb begin
+    post_d = post_q;
+    window_d = window_q;
+    early_stop_d = early_stop_q;
+    stop_metric_d = stop_metric_q;
+    unique case (post_q)
+      PostIdle: begin
+        if (commit_i) begin
+          window_d = '0;
+          post_d   = (commit_count_i != '0) ? PostBits : PostCheck;
+        end
+      end
+      PostBits: begin
+        window_d = window_q + 1'b1;
+        if ({window_q + 1'b1, LaneLog'(0)} >= (WindowW + LaneLog)'(count_q)) begin
+          post_d = PostCheck;
+        end
+      end
+      // The last node goes to the final choice, so a CRC failure there is reported as such
+      PostCheck: begin
+        stop_metric_d = best_active_metric_i;
+        if (!last_q) begin
+          if (!best_active_found_i || !best_passing_found_i) begin
+            early_stop_d = 1'b1;
+          end
+          if (chk_q != 2'd0 && best_active_metric_i > term_thr_i[chk_q-1'b1]) begin
+            early_stop_d = 1'b1;
+          end
+        end
+        post_d = PostIdle;
+      end
+      default: post_d = PostIdle;
+    endcase
+    if (clear_i) begin
+      post_d = PostIdle;
+      early_stop_d = 1'b0;
+    end
+  end
+
+  // Read the info map at the window base
+  assign window_base = (post_q == PostBits) ? base_q + 8'({window_q, LaneLog'(0)}) :
+      8'({read_seg_i, LaneLog'(0)});
+
+  always_comb begin
+    logic [7:0] block;
+    block = window_base >> LaneLog;
+    for (int unsigned q = 0; q < 2 * Lanes; q++) begin
+      block_info[q] = '0;
+      for (int unsigned b = 0; b < NumBlocks; b++) begin
+        if (block == 8'(b) && b * Lanes + q < MaxK) begin
+          block_info[q] = info_i[b*Lanes+q];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < Lanes; q++) begin
+      lane_info_o[q] = block_info[32'(window_base[LaneLog-1:0])+q];
+    end
+  end
+
+  // Find the info bits of the node in each path's decisions
+  always_comb begin
+    logic [PeWidth-1:0] leaf_bits;
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      leaf_bits = polar_transform(beta_i[p]);
+      unique case (cls_q)
+        NODE_SPC: info_bits[p] = leaf_bits >> 1;
+        NODE_REP: info_bits[p] = leaf_bits >> ((1 << level_q) - 1);
+        default:  info_bits[p] = leaf_bits;
+      endcase
+      lane_bit_o[p] = Lanes'(info_bits[p] >> {window_q, LaneLog'(0)});
+    end
+    for (int unsigned q = 0; q < Lanes; q++) begin
+      if (post_q == PostBits) begin
+        lane_valid_o[q] = {window_q, LaneLog'(0)} + (WindowW + LaneLog)'(q) <
+            (WindowW + LaneLog)'(count_q);
+      end else begin
+        lane_valid_o[q] = 32'(window_base) + q < 32'(k_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_q <= PostIdle;
+      cls_q <= NODE_RATE0;
+      level_q <= '0;
+      base_q <= '0;
+      count_q <= '0;
+      window_q <= '0;
+      chk_q <= '0;
+      last_q <= 1'b0;
+      early_stop_q <= 1'b0;
+      stop_metric_q <= '0;
+    end else begin
+      post_q <= post_d;
+      window_q <= window_d;
+      early_stop_q <= early_stop_d;
+      stop_metric_q <= stop_metric_d;
+      if (commit_i) begin
+        cls_q   <= commit_cls_i;
+        level_q <= commit_level_i;
+        base_q  <= commit_base_i;
+        count_q <= commit_count_i;
+        chk_q   <= commit_chk_i;
+        last_q  <= commit_last_i;
+      end
+    end
+  end
+
+  assign busy_o = post_q != PostIdle;
+  assign early_stop_o = early_stop_q;
+  assign stop_metric_o = stop_metric_q;
+  assign bits_valid_o = post_q == PostBits;
+  assign bits_base_o = window_base;
+
+`ifndef CB_ASSERT_OFF
+  `CB_ASSERT(post_commit_when_idle, commit_i |-> post_q == PostIdle)
+  `CB_ASSERT(post_window_in_map, bits_valid_o |-> 32'(base_q) + 32'(count_q) <= MaxK)
+  `CB_ASSERT(post_count_fits, commit_i |-> commit_count_i <= InfoCountW'(PeWidth))
+`endif
+
+endmodule
