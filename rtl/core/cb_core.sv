@@ -1,0 +1,434 @@
+// Decoder core
+
+`include "cb_assert.svh"
+
+module cb_core
+  import cb_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // pair input
+    input  logic                                           pair_valid_i,
+    output logic                                           pair_ready_o,
+    input  pair_desc_t                                     pair_i,
+    // LLR gather port
+    output logic                                           gather_req_o,
+    input  logic                                           gather_gnt_i,
+    output logic                                           gather_slot_o,
+    output logic          [    UnitW-1:0]                  gather_unit_o,
+    output logic          [          2:0]                  gather_beat_o,
+    input  logic                                           gather_rvalid_i,
+    input  logic          [ LlrBeatW-1:0]                  gather_rdata_i,
+    output logic                                           gather_done_o,
+    output logic                                           gather_done_slot_o,
+    // table read port
+    output logic                                           tbl_req_o,
+    input  logic                                           tbl_gnt_i,
+    output logic          [ BankIdxW-1:0]                  tbl_bank_o,
+    output logic          [ImageRowW-1:0]                  tbl_row_o,
+    input  logic                                           tbl_rvalid_i,
+    input  logic          [ LlrBeatW-1:0]                  tbl_rdata_i,
+    input  logic          [ NumBanks-1:0][LoadSerialW-1:0] bank_serial_i,
+    // result to the reorder buffer
+    output logic                                           result_valid_o,
+    input  logic                                           result_ready_i,
+    output logic          [          3:0]                  result_rob_idx_o,
+    output core_result_t                                   result_o,
+    // snapshot release
+    output logic                                           release_valid_o,
+    output tbl_snapshot_t                                  release_snap_o,
+    output logic                                           busy_o
+);
+
+  localparam int unsigned PbchALog2 = 3;
+  localparam int unsigned PbchALen = 32;
+
+  // What the decoder and the result need of a pair
+  typedef struct packed {
+    list_e                          list_size;
+    logic [3:0]                     rnti_count;
+    logic [MaxRntis-1:0][RntiW-1:0] rnti;
+    logic [3:0]                     rob_idx;
+    logic [SetIdxW-1:0]             set;
+    tbl_snapshot_t                  snap;
+  } dec_context_t;
+
+  // Front-end pair
+  logic                                                             fe_busy_q;
+  pair_desc_t                                                       fe_pair_q;
+  logic                                                             fe_start_q;
+  logic                                                             fe_done_q;
+  logic                                                             fe_no_table_q;
+  logic          [       SetIdxW-1:0]                               fe_set_q;
+  logic                                                             prep_pending_q;
+  logic          [               7:0]                               fe_a_len;
+  logic          [               2:0]                               fe_al_log2;
+  logic          [            KW-1:0]                               fe_k;
+  logic          [            EW-1:0]                               fe_e;
+  logic          [               3:0]                               fe_n_log2;
+  rm_mode_e                                                         fe_rm_mode;
+  logic                                                             pair_accept;
+  logic                                                             swap;
+
+  // Decoding pair and result
+  logic                                                             dec_busy_q;
+  logic                                                             dec_start_q;
+  dec_context_t                                                     dec_q;
+  logic                                                             result_valid_q;
+  core_result_t                                                     result_q;
+  logic          [               3:0]                               result_rob_q;
+  tbl_snapshot_t                                                    result_snap_q;
+  logic          [         RntiW-1:0]                               rnti_value;
+  logic                                                             unused_pair_fields;
+
+  // Front-end wiring
+  logic                                                             rrec_busy;
+  logic                                                             rrec_stored;
+  logic                                                             beat_valid;
+  logic          [   LlrsPerBeat-1:0][             7:0]             beat_llr;
+  logic                                                             rd_req;
+  logic          [               3:0]                               rd_row;
+  logic                                                             rd_valid;
+  logic          [       PeWidth-1:0][        RecW-1:0]             rd_data;
+  logic                                                             quant_busy;
+  logic                                                             quant_done;
+  logic                                                             quant_no_table;
+  logic          [       SetIdxW-1:0]                               quant_set;
+  logic                                                             chan_we;
+  logic          [               3:0]                               chan_row;
+  logic          [       PeWidth-1:0][      IndexW-1:0]             chan_data;
+  logic                                                             tcopy_we;
+  logic          [     ImageRowW-1:0]                               tcopy_row;
+  logic          [      LlrBeatW-1:0]                               tcopy_data;
+
+  // Plan, PE array and path wiring
+  logic                                                             prep_ready;
+  logic                                                             plan_ready;
+  logic          [               3:0]                               n_log2;
+  rm_mode_e                                                         rm_mode;
+  logic          [            KW-1:0]                               k;
+  logic          [               7:0]                               a_len;
+  logic                                                             pbch;
+  logic          [        NodeIdxW:0]                               num_nodes;
+  logic          [      NodeIdxW-1:0]                               node_addr;
+  node_t                                                            node;
+  info_t         [          MaxK-1:0]                               info;
+  logic                                                             mode3;
+  logic          [               7:0][MetricEntryW-1:0]             metric_tbl;
+  logic          [NumCheckpoints-1:0][     MetricW-1:0]             term_thr;
+  logic                                                             op_valid;
+  logic                                                             op_g;
+  logic          [               3:0]                               op_level;
+  logic          [               3:0]                               op_chunk;
+  logic          [          MaxL-1:0][     PeWidth-1:0]             op_psum;
+  logic          [          MaxL-1:0]                               path_active;
+  logic                                                             res_valid;
+  logic          [          MaxL-1:0][     PeWidth-1:0][IndexW-1:0] res;
+  logic                                                             ptr_reset;
+  logic                                                             fork_valid;
+  logic          [          MaxL-1:0][    PathIdxW-1:0]             fork_parent;
+  logic                                                             path_done;
+  status_e                                                          path_status;
+  logic          [               3:0]                               path_rnti_idx;
+  logic          [       MetricW-1:0]                               path_metric;
+  logic          [          MaxA-1:0]                               path_payload;
+  logic          [       CyclesW-1:0]                               path_cycles;
+  logic                                                             path_busy;
+
+  // Take a pair when the front end is free
+  assign pair_ready_o = !fe_busy_q;
+  assign pair_accept  = pair_valid_i && pair_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_pair_q <= '0;
+    end else if (pair_accept) begin
+      fe_pair_q <= pair_i;
+    end
+  end
+
+  // The reorder buffer keeps the job context, so these fields stay unread here
+  assign unused_pair_fields = ^{fe_pair_q.job_tag, fe_pair_q.pair_num, fe_pair_q.cand_idx,
+                                fe_pair_q.size_idx, fe_pair_q.last_pair};
+
+  // Derive the code of the front-end pair
+  assign fe_a_len   = fe_pair_q.pbch ? 8'(PbchALen)
+                    : ((fe_pair_q.a_len < 8'(MinA)) ? 8'(MinA) : fe_pair_q.a_len);
+  assign fe_al_log2 = fe_pair_q.pbch ? 3'(PbchALog2) : fe_pair_q.al_log2;
+  assign fe_k = KW'(fe_a_len) + KW'(CrcW);
+  assign fe_e = EW'(LlrsPerUnit) << fe_al_log2;
+  assign fe_n_log2 = code_n_log2(fe_k, fe_e);
+  assign fe_rm_mode = code_rm_mode(fe_k, fe_e, fe_n_log2);
+
+  // Run the front end and the plan for the pair
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_busy_q      <= 1'b0;
+      fe_start_q     <= 1'b0;
+      fe_done_q      <= 1'b0;
+      fe_no_table_q  <= 1'b0;
+      fe_set_q       <= '0;
+      prep_pending_q <= 1'b0;
+    end else begin
+      fe_start_q <= pair_accept;
+      if (pair_accept) begin
+        fe_busy_q      <= 1'b1;
+        prep_pending_q <= 1'b1;
+      end
+      if (prep_pending_q && prep_ready) begin
+        prep_pending_q <= 1'b0;
+      end
+      if (quant_done) begin
+        fe_done_q     <= 1'b1;
+        fe_no_table_q <= quant_no_table;
+        fe_set_q      <= quant_set;
+      end
+      if (swap) begin
+        fe_busy_q <= 1'b0;
+        fe_done_q <= 1'b0;
+      end
+    end
+  end
+
+  // Swap the prepared halves in once the decoder and the result slot are free.
+  // A no-table pair swaps too, so that its plan leaves the idle half, but it
+  // goes straight to the result slot without a decode.
+  assign swap = fe_done_q && !prep_pending_q && plan_ready && !dec_busy_q && !result_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_busy_q  <= 1'b0;
+      dec_start_q <= 1'b0;
+      dec_q       <= '0;
+    end else begin
+      dec_start_q <= swap && !fe_no_table_q;
+      if (swap && !fe_no_table_q) begin
+        dec_busy_q       <= 1'b1;
+        dec_q.list_size  <= fe_pair_q.list_size;
+        dec_q.rnti_count <= fe_pair_q.rnti_count;
+        dec_q.rnti       <= fe_pair_q.rnti;
+        dec_q.rob_idx    <= fe_pair_q.rob_idx;
+        dec_q.set        <= fe_set_q;
+        dec_q.snap       <= fe_pair_q.snap;
+      end else if (path_done) begin
+        dec_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Assemble the result
+  always_comb begin
+    rnti_value = '0;
+    for (int unsigned r = 0; r < MaxRntis; r++) begin
+      if ((path_rnti_idx == 4'(r)) && (4'(r) < dec_q.rnti_count)) begin
+        rnti_value = dec_q.rnti[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      result_q       <= '0;
+      result_rob_q   <= '0;
+      result_snap_q  <= '0;
+    end else if (swap && fe_no_table_q) begin
+      result_valid_q      <= 1'b1;
+      result_q            <= '0;
+      result_q.status     <= STATUS_NO_TABLE;
+      result_q.rnti_idx   <= RntiIdxNone;
+      result_q.set        <= fe_set_q;
+      result_q.generation <= fe_pair_q.snap.generation;
+      result_rob_q        <= fe_pair_q.rob_idx;
+      result_snap_q       <= fe_pair_q.snap;
+    end else if (path_done) begin
+      result_valid_q      <= 1'b1;
+      result_q.status     <= path_status;
+      result_q.rnti_idx   <= path_rnti_idx;
+      result_q.rnti_value <= rnti_value;
+      result_q.metric     <= path_metric;
+      result_q.cycles     <= path_cycles;
+      result_q.set        <= dec_q.set;
+      result_q.generation <= dec_q.snap.generation;
+      result_q.payload    <= path_payload;
+      result_rob_q        <= dec_q.rob_idx;
+      result_snap_q       <= dec_q.snap;
+    end else if (result_valid_q && result_ready_i) begin
+      result_valid_q <= 1'b0;
+    end
+  end
+
+  assign result_valid_o   = result_valid_q;
+  assign result_rob_idx_o = result_rob_q;
+  assign result_o         = result_q;
+  assign release_valid_o  = result_valid_q && result_ready_i;
+  assign release_snap_o   = result_snap_q;
+  assign busy_o           = fe_busy_q || dec_busy_q || result_valid_q;
+
+  cb_rrec u_rrec (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (fe_start_q),
+      .slot_i            (fe_pair_q.slot),
+      .first_unit_i      (fe_pair_q.first_unit),
+      .al_log2_i         (fe_al_log2),
+      .n_log2_i          (fe_n_log2),
+      .rm_mode_i         (fe_rm_mode),
+      .busy_o            (rrec_busy),
+      .stored_o          (rrec_stored),
+      .gather_req_o      (gather_req_o),
+      .gather_gnt_i      (gather_gnt_i),
+      .gather_slot_o     (gather_slot_o),
+      .gather_unit_o     (gather_unit_o),
+      .gather_beat_o     (gather_beat_o),
+      .gather_rvalid_i   (gather_rvalid_i),
+      .gather_rdata_i    (gather_rdata_i),
+      .gather_done_o     (gather_done_o),
+      .gather_done_slot_o(gather_done_slot_o),
+      .beat_valid_o      (beat_valid),
+      .beat_llr_o        (beat_llr),
+      .rd_valid_i        (rd_req),
+      .rd_row_i          (rd_row),
+      .rd_valid_o        (rd_valid),
+      .rd_data_o         (rd_data)
+  );
+
+  cb_quant u_quant (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (fe_start_q),
+      .snap_i       (fe_pair_q.snap),
+      .force_set_i  (fe_pair_q.force_set),
+      .forced_set_i (fe_pair_q.forced_set),
+      .al_log2_i    (fe_al_log2),
+      .n_log2_i     (fe_n_log2),
+      .busy_o       (quant_busy),
+      .done_o       (quant_done),
+      .no_table_o   (quant_no_table),
+      .set_o        (quant_set),
+      .beat_valid_i (beat_valid),
+      .beat_llr_i   (beat_llr),
+      .stored_i     (rrec_stored),
+      .rd_valid_o   (rd_req),
+      .rd_row_o     (rd_row),
+      .rd_valid_i   (rd_valid),
+      .rd_data_i    (rd_data),
+      .tbl_req_o    (tbl_req_o),
+      .tbl_gnt_i    (tbl_gnt_i),
+      .tbl_bank_o   (tbl_bank_o),
+      .tbl_row_o    (tbl_row_o),
+      .tbl_rvalid_i (tbl_rvalid_i),
+      .tbl_rdata_i  (tbl_rdata_i),
+      .bank_serial_i(bank_serial_i),
+      .swap_i       (swap),
+      .chan_we_o    (chan_we),
+      .chan_row_o   (chan_row),
+      .chan_data_o  (chan_data),
+      .tcopy_we_o   (tcopy_we),
+      .tcopy_row_o  (tcopy_row),
+      .tcopy_data_o (tcopy_data)
+  );
+
+  cb_plan u_plan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .prep_valid_i  (prep_pending_q),
+      .prep_ready_o  (prep_ready),
+      .prep_a_len_i  (fe_a_len),
+      .prep_pbch_i   (fe_pair_q.pbch),
+      .prep_al_log2_i(fe_al_log2),
+      .idle_ready_o  (plan_ready),
+      .swap_i        (swap),
+      .n_log2_o      (n_log2),
+      .rm_mode_o     (rm_mode),
+      .k_o           (k),
+      .a_len_o       (a_len),
+      .pbch_o        (pbch),
+      .num_nodes_o   (num_nodes),
+      .node_addr_i   (node_addr),
+      .node_o        (node),
+      .info_o        (info)
+  );
+
+  cb_pe u_pe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .chan_we_i    (chan_we),
+      .chan_row_i   (chan_row),
+      .chan_data_i  (chan_data),
+      .tcopy_we_i   (tcopy_we),
+      .tcopy_row_i  (tcopy_row),
+      .tcopy_data_i (tcopy_data),
+      .swap_i       (swap),
+      .mode3_o      (mode3),
+      .metric_tbl_o (metric_tbl),
+      .term_thr_o   (term_thr),
+      .n_log2_i     (n_log2),
+      .op_valid_i   (op_valid),
+      .op_g_i       (op_g),
+      .op_level_i   (op_level),
+      .op_chunk_i   (op_chunk),
+      .op_psum_i    (op_psum),
+      .path_active_i(path_active),
+      .res_valid_o  (res_valid),
+      .res_o        (res),
+      .ptr_reset_i  (ptr_reset),
+      .fork_valid_i (fork_valid),
+      .fork_parent_i(fork_parent)
+  );
+
+  cb_path u_path (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (dec_start_q),
+      .list_size_i  (dec_q.list_size),
+      .rnti_count_i (dec_q.rnti_count),
+      .rnti_i       (dec_q.rnti),
+      .n_log2_i     (n_log2),
+      .k_i          (k),
+      .a_len_i      (a_len),
+      .pbch_i       (pbch),
+      .num_nodes_i  (num_nodes),
+      .node_addr_o  (node_addr),
+      .node_i       (node),
+      .info_i       (info),
+      .mode3_i      (mode3),
+      .metric_tbl_i (metric_tbl),
+      .term_thr_i   (term_thr),
+      .op_valid_o   (op_valid),
+      .op_g_o       (op_g),
+      .op_level_o   (op_level),
+      .op_chunk_o   (op_chunk),
+      .op_psum_o    (op_psum),
+      .path_active_o(path_active),
+      .res_valid_i  (res_valid),
+      .res_i        (res),
+      .ptr_reset_o  (ptr_reset),
+      .fork_valid_o (fork_valid),
+      .fork_parent_o(fork_parent),
+      .done_o       (path_done),
+      .status_o     (path_status),
+      .rnti_idx_o   (path_rnti_idx),
+      .metric_o     (path_metric),
+      .payload_o    (path_payload),
+      .cycles_o     (path_cycles),
+      .busy_o       (path_busy)
+  );
+
+  // Handshake and sequence checks
+  `CB_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o)
+                         && $stable(result_rob_idx_o))
+  `CB_ASSERT(ReleaseWithResult, release_valid_o |-> result_valid_o && result_ready_i)
+  `CB_ASSERT(DoneWhileDecoding, path_done |-> dec_busy_q && !result_valid_q)
+  `CB_ASSERT(SwapWhenPlanReady, swap |-> plan_ready && !quant_busy && !rrec_busy)
+  `CB_ASSERT(PairOnlyWhenReady, pair_accept |-> !fe_busy_q && !quant_busy && !rrec_busy)
+  `CB_ASSERT(DecoderIdleAtSwap, swap |-> !path_busy)
+  `CB_ASSERT(FrontEndDoneOnce, quant_done |-> fe_busy_q && !fe_done_q)
+  `CB_ASSERT(PlanMatchesFrontEnd, swap && !fe_no_table_q |=> (n_log2 == $past(fe_n_log2)
+                                  ) && (rm_mode == $past(fe_rm_mode)))
+  `CB_ASSERT(CodeInRange, fe_start_q |-> (fe_n_log2 >= 4'd5) && (fe_n_log2 <= 4'(LogMaxN)))
+  `CB_ASSERT_KNOWN(PairReadyKnown, pair_ready_o)
+  `CB_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
+  `CB_ASSERT_KNOWN(SwapKnown, swap)
+
+endmodule
