@@ -38,7 +38,9 @@ module cb_path_crc
     start_acc = '0;
     if (!pbch_i) begin
       for (int unsigned m = 0; m < CrcW; m++) begin
-        start_acc = start_acc ^ cb_rom_pkg::CRC_COL[32'(a_len_i)+m];
+        if (32'(a_len_i) + m < MaxK) begin
+          start_acc = start_acc ^ cb_rom_pkg::CRC_COL[32'(a_len_i)+m];
+        end
       end
     end
   end
@@ -53,10 +55,12 @@ module cb_path_crc
   // Apply the info bits of one window in leaf order
   always_comb begin
     logic [CrcW-1:0] acc;
+    logic [31:0] acc_wide;
     logic [CrcIdxW-1:0] crc_bit;
     logic [CrcIdxW-1:0] acc_bit;
     logic value;
     acc = '0;
+    acc_wide = '0;
     crc_bit = '0;
     acc_bit = '0;
     value = 1'b0;
@@ -80,21 +84,22 @@ module cb_path_crc
       for (int unsigned p = 0; p < MaxL; p++) begin
         acc = acc_q[p];
         for (int unsigned q = 0; q < Lanes; q++) begin
-          value   = lane_bit_i[p][q];
+          value = lane_bit_i[p][q];
           crc_bit = CrcIdxW'(lane_info_i[q].pos - a_len_i);
           acc_bit = CrcIdxW'(CrcW - 1) - crc_bit;
+          acc_wide = 32'(acc);
           if (lane_valid_i[q] && path_active_i[p]) begin
             if (!lane_info_i[q].is_crc) begin
               if (value) begin
                 acc = acc ^ lane_info_i[q].col;
               end
             end else if (pbch_i || crc_bit < CrcIdxW'(8)) begin
-              if (value != acc[acc_bit]) begin
+              if (value != acc_wide[acc_bit]) begin
                 fail_d[p] = 1'b1;
               end
             end else begin
               for (int unsigned r = 0; r < MaxRntis; r++) begin
-                if (value != (acc[acc_bit] ^ rnti_i[r][acc_bit[3:0]])) begin
+                if (value != (acc_wide[acc_bit] ^ rnti_i[r][acc_bit[3:0]])) begin
                   mask_d[p][r] = 1'b0;
                 end
               end

@@ -39,14 +39,22 @@ module cb_path_mem
   logic [SegW-1:0] read_data;
   logic [MaxA-1:0] payload_d, payload_q;
 
-  assign seg_low  = SegIdxW'(write_base_i >> OffsetW);
-  assign seg_high = seg_low + 1'b1;
-  assign offset   = write_base_i[OffsetW-1:0];
+  assign seg_low = (32'(write_base_i >> OffsetW) < NumSegs) ? SegIdxW'(write_base_i >> OffsetW) : '0;
+  assign seg_high = (32'(seg_low) + 1 < NumSegs) ? seg_low + 1'b1 : '0;
+  assign offset = write_base_i[OffsetW-1:0];
 
   // Read both segments the window touches and merge the new bits
   always_comb begin
     for (int unsigned p = 0; p < MaxL; p++) begin
-      merged[p] = {copy_q[ptr_q[p][seg_high]][seg_high], copy_q[ptr_q[p][seg_low]][seg_low]};
+      merged[p] = '0;
+      for (int unsigned g = 0; g < NumSegs; g++) begin
+        if (seg_low == SegIdxW'(g)) begin
+          merged[p][SegW-1:0] = copy_q[ptr_q[p][g]][g];
+        end
+        if (seg_high == SegIdxW'(g)) begin
+          merged[p][2*SegW-1:SegW] = copy_q[ptr_q[p][g]][g];
+        end
+      end
       for (int unsigned q = 0; q < Lanes; q++) begin
         if (lane_valid_i[q]) begin
           merged[p][32'(offset)+q] = lane_bit_i[p][q];
@@ -99,7 +107,14 @@ module cb_path_mem
   end
 
   // Scatter one segment of the chosen path into the payload
-  assign read_data = copy_q[ptr_q[read_slot_i][read_seg_i]][read_seg_i];
+  always_comb begin
+    read_data = '0;
+    for (int unsigned g = 0; g < NumSegs; g++) begin
+      if (read_seg_i == SegIdxW'(g)) begin
+        read_data = copy_q[ptr_q[read_slot_i][g]][g];
+      end
+    end
+  end
 
   always_comb begin
     payload_d = payload_q;

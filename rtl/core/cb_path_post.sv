@@ -64,6 +64,7 @@ module cb_path_post
   logic [MetricW-1:0] stop_metric_d, stop_metric_q;
   logic [MaxL-1:0][PeWidth-1:0] info_bits;
   logic [7:0] window_base;
+  logic [MetricW-1:0] threshold;
   info_t [2*Lanes-1:0] block_info;
 
   // Convert a block of decisions to the bits of its leaves
@@ -81,6 +82,14 @@ module cb_path_post
   endfunction
 
   // Walk the windows of a committed node, then check for an early stop
+  always_comb begin
+    unique case (chk_q)
+      2'd1: threshold = term_thr_i[0];
+      2'd2: threshold = term_thr_i[1];
+      default: threshold = term_thr_i[NumCheckpoints-1];
+    endcase
+  end
+
   always_comb begin
     post_d = post_q;
     window_d = window_q;
@@ -106,7 +115,7 @@ module cb_path_post
           if (!best_active_found_i || !best_passing_found_i) begin
             early_stop_d = 1'b1;
           end
-          if (chk_q != 2'd0 && best_active_metric_i > term_thr_i[chk_q-1'b1]) begin
+          if (chk_q != 2'd0 && best_active_metric_i > threshold) begin
             early_stop_d = 1'b1;
           end
         end

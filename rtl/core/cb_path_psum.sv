@@ -34,23 +34,30 @@ module cb_path_psum
     localparam int unsigned LaneW = (Width > PeWidth) ? PeWidth : Width;
 
     logic [MaxL-1:0][Chunks-1:0][LaneW-1:0] copy_q;
-    logic [3:0] read_chunk;
-
-    assign read_chunk = (Chunks > 1) ? (g_chunk_i & 4'(Chunks - 1)) : 4'd0;
 
     // Read through the pointer, repeating short levels across the lanes
     for (genvar p = 0; p < MaxL; p++) begin : gen_read
       for (genvar i = 0; i < PeWidth; i++) begin : gen_lane
-        assign level_data[p][mu][i] = copy_q[ptr_q[p][mu]][read_chunk][i%LaneW];
+        if (Chunks > 1) begin : gen_chunked
+          assign level_data[p][mu][i] = copy_q[ptr_q[p][mu]][g_chunk_i[$clog2(Chunks)-1:0]][i];
+        end else begin : gen_single
+          assign level_data[p][mu][i] = copy_q[ptr_q[p][mu]][0][i%LaneW];
+        end
       end
     end
 
     // Write the chunk of a g at this level into the path's own copy
-    always_ff @(posedge clk_i) begin
-      if (g_valid_i && g_level_i == 4'(mu)) begin
-        for (int unsigned p = 0; p < MaxL; p++) begin
-          if (path_active_i[p]) begin
-            copy_q[p][read_chunk] <= beta[p][LaneW-1:0];
+    for (genvar p = 0; p < MaxL; p++) begin : gen_write
+      if (Chunks > 1) begin : gen_chunked
+        always_ff @(posedge clk_i) begin
+          if (g_valid_i && g_level_i == 4'(mu) && path_active_i[p]) begin
+            copy_q[p][g_chunk_i[$clog2(Chunks)-1:0]] <= beta[p];
+          end
+        end
+      end else begin : gen_single
+        always_ff @(posedge clk_i) begin
+          if (g_valid_i && g_level_i == 4'(mu) && path_active_i[p]) begin
+            copy_q[p][0] <= beta[p][LaneW-1:0];
           end
         end
       end
