@@ -17,3 +17,13 @@ test-cb-llr-in-large:
 test-cb-llr-in-small:
 	@echo "test: cb_llr_in_tb (1 core, 64 units), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=1 -G SlotUnits=64)
+
+TESTS += test-cb-sched-large test-cb-sched-small
+
+test-cb-sched-large:
+	@echo "test: cb_sched_tb (4 cores, 16 reorder entries), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=4 -G RobEntries=16)
+
+test-cb-sched-small:
+	@echo "test: cb_sched_tb (1 core, 4 reorder entries), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=1 -G RobEntries=4)

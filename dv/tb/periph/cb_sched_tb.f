@@ -1,0 +1,9 @@
++incdir+../../../rtl/include
+../../../rtl/pkg/cb_pkg.sv
+../../../rtl/common/cb_ram_sp.sv
+../../../rtl/macro_models/fakeram_256x128.sv
+../../../rtl/macro_models/fakeram7_256x32.sv
+../../../rtl/top/cb_sched_stage.sv
+../../../rtl/top/cb_sched_rob.sv
+../../../rtl/top/cb_sched.sv
+cb_sched_tb.sv

@@ -1,0 +1,600 @@
+// Scheduler unit test
+
+module cb_sched_tb #(
+    parameter int unsigned NumCores   = 4,
+    parameter int unsigned RobEntries = 16
+);
+  import cb_pkg::*;
+
+  localparam int unsigned Jobs = 120;
+  localparam int unsigned GatherLatency = 6;
+  localparam int unsigned MaxCycles = 300000;
+
+  logic clk;
+  logic rst_n;
+  logic stage_we;
+  logic [8:0] stage_word;
+  logic [31:0] stage_wdata;
+  logic queue_full;
+  logic doorbell;
+  logic doorbell_done;
+  logic [1:0] doorbell_result;
+  logic [7:0] doorbell_pairs_m1;
+  logic [2:0] queue_count;
+  logic [1:0] slot_full;
+  logic [1:0] slot_bound;
+  logic [1:0][FillTagW-1:0] slot_tag;
+  logic [1:0][UnitW-1:0] slot_units;
+  logic slot_older;
+  logic head_wait;
+  logic [FillTagW-1:0] head_tag;
+  logic bind_pulse;
+  logic bind_slot;
+  logic release_pulse;
+  logic release_slot;
+  tbl_snapshot_t snap;
+  logic snap_take;
+  logic [NumCores-1:0] pair_valid;
+  logic [NumCores-1:0] pair_ready;
+  pair_desc_t pair;
+  logic [NumCores-1:0] gather_done;
+  logic [NumCores-1:0] gather_done_slot;
+  logic [NumCores-1:0] result_valid;
+  logic [NumCores-1:0] result_ready;
+  logic [NumCores-1:0][3:0] result_rob_idx;
+  core_result_t [NumCores-1:0] result;
+  logic rec_valid;
+  logic rec_ready;
+  record_t rec;
+  logic rec_last;
+  logic pending;
+  logic busy;
+
+  cb_sched #(
+      .NumCores  (NumCores),
+      .RobEntries(RobEntries)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .stage_we_i         (stage_we),
+      .stage_word_i       (stage_word),
+      .stage_wdata_i      (stage_wdata),
+      .queue_full_o       (queue_full),
+      .doorbell_i         (doorbell),
+      .doorbell_done_o    (doorbell_done),
+      .doorbell_result_o  (doorbell_result),
+      .doorbell_pairs_m1_o(doorbell_pairs_m1),
+      .queue_count_o      (queue_count),
+      .slot_full_i        (slot_full),
+      .slot_bound_i       (slot_bound),
+      .slot_tag_i         (slot_tag),
+      .slot_units_i       (slot_units),
+      .slot_older_i       (slot_older),
+      .head_wait_o        (head_wait),
+      .head_tag_o         (head_tag),
+      .bind_o             (bind_pulse),
+      .bind_slot_o        (bind_slot),
+      .release_o          (release_pulse),
+      .release_slot_o     (release_slot),
+      .snap_i             (snap),
+      .snap_take_o        (snap_take),
+      .pair_valid_o       (pair_valid),
+      .pair_ready_i       (pair_ready),
+      .pair_o             (pair),
+      .gather_done_i      (gather_done),
+      .gather_done_slot_i (gather_done_slot),
+      .result_valid_i     (result_valid),
+      .result_ready_o     (result_ready),
+      .result_rob_idx_i   (result_rob_idx),
+      .result_i           (result),
+      .core_online_i      ({NumCores{1'b1}}),
+      .rec_valid_o        (rec_valid),
+      .rec_ready_i        (rec_ready),
+      .rec_o              (rec),
+      .rec_last_o         (rec_last),
+      .pending_o          (pending),
+      .busy_o             (busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Job as the host writes it
+  typedef struct {
+    logic [15:0] job_tag;
+    logic [7:0] fill_tag;
+    logic [1:0] list_size;
+    int unsigned cand_count;
+    int unsigned rnti_count;
+    bit force_set;
+    logic [3:0] forced_set;
+    logic [31:0] sizes[NumSizes];
+    logic [15:0] rntis[MaxRntis];
+    logic [31:0] cands[MaxCands];
+    int unsigned unit_count;
+  } job_t;
+
+  // Expected record, with the fields a fake core fills marked by valid
+  typedef struct {
+    record_t rec;
+    bit last;
+    bit decoded;
+    logic [UnitW-1:0] first_unit;
+    logic [2:0] al_log2;
+  } expect_t;
+
+  typedef struct {
+    pair_desc_t pair;
+    int unsigned gather_at;
+    int unsigned result_at;
+    bit gathered;
+  } core_t;
+
+  typedef struct {
+    logic [7:0]  tag;
+    int unsigned unit_count;
+  } fill_t;
+
+  expect_t expected[$];
+  fill_t fills[$];
+  job_t staged;
+  core_t cores[NumCores];
+  bit core_busy[NumCores];
+  logic [GenerationW-1:0] dispatched_gen[logic [23:0]];
+  int unsigned slot_order[2];
+  int unsigned slot_gathers[2];
+  int unsigned order_count;
+  int unsigned cycle;
+  int unsigned records;
+  int unsigned invalid_records;
+  int unsigned dispatches;
+  int unsigned accepted;
+  int unsigned refused_full;
+  int unsigned refused_header;
+  int unsigned rec_ready_percent;
+  bit hold_fills;
+  int unsigned errors;
+  logic [7:0] next_fill_tag;
+  logic [15:0] next_job_tag;
+
+  task automatic fail(input string message);
+    $error("cb_sched_tb: %s", message);
+    errors++;
+  endtask
+
+  // Fake decode results carry the pair identity
+  function automatic status_e fake_status(input logic [15:0] job_tag, input int unsigned pair_num);
+    unique case ((job_tag + pair_num) % 4)
+      0: return STATUS_OK;
+      1: return STATUS_CRC_FAIL;
+      2: return STATUS_EARLY_TERM;
+      default: return STATUS_NO_TABLE;
+    endcase
+  endfunction
+
+  function automatic logic [MaxA-1:0] fake_payload(
+      input logic [15:0] job_tag, input int unsigned pair_num, input logic [UnitW-1:0] first_unit,
+      input logic [2:0] al_log2, input logic [7:0] a_len, input bit pbch, input bit last);
+    return MaxA'({
+      job_tag, 8'(pair_num), first_unit, al_log2, a_len, pbch, last, job_tag ^ 16'h5a5a
+    });
+  endfunction
+
+  function automatic core_result_t fake_result(input pair_desc_t desc);
+    core_result_t value;
+    value.status = fake_status(desc.job_tag, desc.pair_num);
+    value.rnti_idx = 4'(desc.pair_num % desc.rnti_count);
+    value.rnti_value = desc.rnti[value.rnti_idx];
+    value.metric = {desc.job_tag[7:0], desc.pair_num};
+    value.cycles = {desc.cand_idx, 2'b00, desc.size_idx};
+    value.set = desc.force_set ? desc.forced_set : 4'(desc.size_idx);
+    value.generation = desc.snap.generation;
+    value.payload = fake_payload(
+        desc.job_tag,
+        desc.pair_num,
+        desc.first_unit,
+        desc.al_log2,
+        desc.a_len,
+        desc.pbch,
+        desc.last_pair
+    );
+    return value;
+  endfunction
+
+  // Reference pair list of a job, from the rules for invalid pairs
+  task automatic expect_job(input job_t job, input int unsigned pairs);
+    int unsigned pair_num;
+    pair_num = 0;
+    for (int unsigned cand = 0; cand < job.cand_count; cand++) begin
+      int unsigned first_unit;
+      int unsigned level;
+      first_unit = job.cands[cand][7:0];
+      level = job.cands[cand][12:8];
+      for (int unsigned size = 0; size < NumSizes; size++) begin
+        if (job.cands[cand][16+size]) begin
+          expect_t entry;
+          bit valid;
+          bit pbch;
+          int unsigned a;
+          int unsigned a_padded;
+          int unsigned k;
+          pbch = job.sizes[size][8];
+          a = job.sizes[size][7:0];
+          a_padded = pbch ? 32 : ((a < 12) ? 12 : a);
+          k = pbch ? 56 : a_padded + 24;
+          valid = job.sizes[size][31];
+          if (!pbch && (a == 0 || a > 140)) valid = 0;
+          if (!(level inside {1, 2, 4, 8, 16})) valid = 0;
+          if (first_unit + level > job.unit_count) valid = 0;
+          if (pbch && level != 8) valid = 0;
+          if (k > 108 * level) valid = 0;
+          entry.rec = '0;
+          entry.rec.job_tag = job.job_tag;
+          entry.rec.pair_num = 8'(pair_num);
+          entry.rec.cand_idx = 8'(cand);
+          entry.rec.size_idx = 2'(size);
+          entry.rec.list_size = list_e'(job.list_size);
+          entry.last = (pair_num + 1 == pairs);
+          entry.decoded = valid;
+          entry.first_unit = UnitW'(first_unit);
+          entry.al_log2 = (level == 16) ? 3'd4 : (level == 8) ? 3'd3 : (level == 4) ? 3'd2
+                        : (level == 2) ? 3'd1 : 3'd0;
+          if (valid) begin
+            int unsigned rnti_idx;
+            rnti_idx = pair_num % job.rnti_count;
+            entry.rec.status = fake_status(job.job_tag, pair_num);
+            entry.rec.rnti_idx = 4'(rnti_idx);
+            entry.rec.rnti_value = job.rntis[rnti_idx];
+            entry.rec.metric = {job.job_tag[7:0], 8'(pair_num)};
+            entry.rec.cycles = {8'(cand), 2'b00, 2'(size)};
+            entry.rec.set = job.force_set ? job.forced_set : 4'(size);
+            entry.rec.a_len = 8'(a_padded);
+            entry.rec.payload = fake_payload(
+                job.job_tag,
+                pair_num,
+                entry.first_unit,
+                entry.al_log2,
+                8'(a_padded),
+                pbch,
+                entry.last
+            );
+          end else begin
+            entry.rec.status   = STATUS_INVALID;
+            entry.rec.rnti_idx = 4'hf;
+          end
+          expected.push_back(entry);
+          pair_num++;
+        end
+      end
+    end
+  endtask
+
+  function automatic int unsigned pair_count(input job_t job);
+    int unsigned count;
+    count = 0;
+    for (int unsigned cand = 0; cand < job.cand_count; cand++) begin
+      count += $countones(job.cands[cand][19:16]);
+    end
+    return count;
+  endfunction
+
+  // Random job with every kind of invalid pair now and then
+  function automatic job_t random_job(input int unsigned max_cands);
+    job_t job;
+    job = staged;
+    job.job_tag = next_job_tag;
+    next_job_tag += 16'd7;
+    job.fill_tag   = next_fill_tag;
+    job.list_size  = 2'($urandom_range(1, 3));
+    job.cand_count = $urandom_range(1, max_cands);
+    job.rnti_count = $urandom_range(1, 8);
+    job.force_set  = $urandom_range(1);
+    job.forced_set = 4'($urandom);
+    job.unit_count = $urandom_range(1, 64);
+    for (int unsigned size = 0; size < NumSizes; size++) begin
+      int unsigned a;
+      a = ($urandom_range(9) == 0) ? $urandom_range(0, 255) : $urandom_range(1, 140);
+      job.sizes[size] = {($urandom_range(9) != 0), 22'd0, ($urandom_range(7) == 0), 8'(a)};
+    end
+    for (int unsigned rnti = 0; rnti < MaxRntis; rnti++) job.rntis[rnti] = 16'($urandom);
+    for (int unsigned cand = 0; cand < job.cand_count; cand++) begin
+      int unsigned level;
+      int unsigned levels[7] = '{1, 2, 4, 8, 16, 8, 3};
+      level = levels[$urandom_range(6)];
+      if ($urandom_range(19) == 0) level = $urandom_range(0, 31);
+      job.cands[cand] = {
+        12'd0, 4'($urandom_range(1, 15)), 3'd0, 5'(level), 8'($urandom_range(0, job.unit_count + 1))
+      };
+    end
+    return job;
+  endfunction
+
+  // Register writes as the register block performs them, one per cycle
+  task automatic stage_write(input int unsigned word, input logic [31:0] data);
+    if (queue_full) fail("staging write while the queue is full");
+    stage_we = 1'b1;
+    stage_word = 9'(word);
+    stage_wdata = data;
+    @(negedge clk);
+    stage_we = 1'b0;
+  endtask
+
+  task automatic ring_doorbell(output logic [1:0] result, output logic [7:0] pairs_m1);
+    doorbell = 1'b1;
+    @(negedge clk);
+    doorbell = 1'b0;
+    while (!doorbell_done) @(negedge clk);
+    result   = doorbell_result;
+    pairs_m1 = doorbell_pairs_m1;
+  endtask
+
+  // Stage a job, rewriting the header words only when they changed
+  task automatic post_job(input job_t job, input bit skip_one_cand, input bit expect_full);
+    logic [1:0] result;
+    logic [7:0] pairs_m1;
+    logic [1:0] expected_result;
+    int unsigned pairs;
+    bit header_ok;
+    int unsigned skipped;
+
+    if (!expect_full) begin
+      stage_write(0, {6'd0, job.list_size, job.fill_tag, job.job_tag});
+      stage_write(
+          1, {
+          job.forced_set, 3'd0, job.force_set, 4'd0, 4'(job.rnti_count), 7'd0, 9'(job.cand_count)});
+      stage_write(2, 32'($urandom));
+      for (int unsigned size = 0; size < NumSizes; size++) begin
+        if (job.sizes[size] != staged.sizes[size] || $urandom_range(3) == 0) begin
+          stage_write(4 + size, job.sizes[size]);
+        end
+      end
+      for (int unsigned rnti = 0; rnti < MaxRntis; rnti++) begin
+        if (job.rntis[rnti] != staged.rntis[rnti] || $urandom_range(3) == 0) begin
+          stage_write(8 + rnti, {16'($urandom), job.rntis[rnti]});
+        end
+      end
+      skipped = skip_one_cand ? $urandom_range(job.cand_count - 1) : MaxCands;
+      for (int unsigned cand = 0; cand < job.cand_count; cand++) begin
+        if (cand != skipped) stage_write(256 + cand, job.cands[cand] | {8'($urandom), 20'd0});
+      end
+      staged = job;
+    end
+
+    pairs = pair_count(job);
+    header_ok = (job.list_size != 0) && (job.cand_count >= 1) && (job.cand_count <= 256)
+        && (job.rnti_count >= 1) && (job.rnti_count <= 8) && !skip_one_cand && (pairs >= 1)
+        && (pairs <= 256);
+    expected_result = expect_full ? 2'd2 : (header_ok ? 2'd1 : 2'd3);
+    ring_doorbell(result, pairs_m1);
+    if (result != expected_result) begin
+      fail($sformatf(
+           "doorbell of job %h: result %0d, expected %0d", job.job_tag, result, expected_result));
+    end
+    if (result == 2'd1) begin
+      if (pairs_m1 != 8'(pairs - 1))
+        fail($sformatf("pair count %0d, expected %0d", pairs_m1 + 1, pairs));
+      expect_job(job, pairs);
+      fills.push_back('{job.fill_tag, job.unit_count});
+      next_fill_tag++;
+      accepted++;
+    end else if (result == 2'd2) begin
+      refused_full++;
+    end else begin
+      refused_header++;
+    end
+  endtask
+
+  // LLR slots: fills arrive in job order into free slots
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (release_pulse && release_slot == 1'(slot)) begin
+          if (!slot_bound[slot]) fail("release of an unbound slot");
+          if (slot_gathers[slot] != 0) fail("slot released with gathers outstanding");
+          slot_full[slot]  <= 1'b0;
+          slot_bound[slot] <= 1'b0;
+        end
+      end
+      if (bind_pulse) begin
+        if (!slot_full[bind_slot] || slot_bound[bind_slot] || slot_tag[bind_slot] != head_tag) begin
+          fail("bind of a slot that does not hold the head job's fill");
+        end
+        slot_bound[bind_slot] <= 1'b1;
+      end
+      if (fills.size() != 0 && !hold_fills && $urandom_range(7) == 0) begin
+        for (int unsigned slot = 0; slot < 2; slot++) begin
+          if (!slot_full[slot] && !(release_pulse && release_slot == 1'(slot)) && fills.size() != 0) begin
+            fill_t fill;
+            fill = fills.pop_front();
+            slot_full[slot]  <= 1'b1;
+            slot_tag[slot]   <= fill.tag;
+            slot_units[slot] <= UnitW'(fill.unit_count);
+            slot_order[slot] = order_count++;
+            slot_older <= (slot_full[!slot] && slot_order[!slot] < slot_order[slot]) ? !slot : slot;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Fake cores with fixed latencies, different per core so results finish out of order
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (gather_done[core]) slot_gathers[gather_done_slot[core]]--;
+        if (result_valid[core] && result_ready[core]) core_busy[core] = 1'b0;
+        if (pair_valid[core]) begin
+          if (!pair_ready[core]) fail("pair offered to a busy core");
+          if (!snap_take) fail("dispatch without a snapshot take");
+          if (pair.snap !== snap) fail("pair snapshot is not the current one");
+          cores[core].pair = pair;
+          cores[core].gather_at = cycle + GatherLatency;
+          cores[core].result_at = cycle + 20 + 13 * core;
+          cores[core].gathered = 1'b0;
+          core_busy[core] = 1'b1;
+          dispatched_gen[{pair.job_tag, pair.pair_num}] = pair.snap.generation;
+          slot_gathers[pair.slot]++;
+          if (!slot_bound[pair.slot]) fail("pair dispatched from an unbound slot");
+          dispatches++;
+        end
+      end
+      if (snap_take && pair_valid == '0) fail("snapshot take without a dispatch");
+    end
+  end
+
+  always @(negedge clk) begin
+    snap.generation <= 16'($urandom);
+    snap.set_valid  <= 16'($urandom);
+    snap.set_bank   <= {4{$urandom}};
+    snap.boundary   <= {6{$urandom}};
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      pair_ready[core] <= !core_busy[core] && ($urandom_range(3) != 0);
+      gather_done[core] <= core_busy[core] && !cores[core].gathered && cycle >= cores[core].gather_at;
+      gather_done_slot[core] <= cores[core].pair.slot;
+      if (core_busy[core] && !cores[core].gathered && cycle >= cores[core].gather_at) begin
+        cores[core].gathered = 1'b1;
+      end
+      result_valid[core] <= core_busy[core] && cores[core].gathered && cycle >= cores[core].result_at;
+      result_rob_idx[core] <= cores[core].pair.rob_idx;
+      result[core] <= fake_result(cores[core].pair);
+    end
+    rec_ready <= $urandom_range(99) < rec_ready_percent;
+  end
+
+  // Records leave in job and pair order
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready) begin
+      if (expected.size() == 0) begin
+        fail("record with none expected");
+      end else begin
+        expect_t entry;
+        record_t want;
+        entry = expected.pop_front();
+        want  = entry.rec;
+        if (entry.decoded) begin
+          logic [23:0] key;
+          key = {entry.rec.job_tag, entry.rec.pair_num};
+          if (!dispatched_gen.exists(key)) fail("valid pair was never dispatched");
+          else want.generation = dispatched_gen[key];
+        end else begin
+          invalid_records++;
+        end
+        if (rec !== want) begin
+          fail($sformatf(
+               "record job %h pair %0d: got %h, expected %h", want.job_tag, want.pair_num, rec, want
+               ));
+        end
+        if (rec_last !== entry.last)
+          fail($sformatf("rec_last of job %h pair %0d", want.job_tag, want.pair_num));
+        records++;
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic wait_idle();
+    int unsigned start;
+    start = cycle;
+    while ((expected.size() != 0 || busy || pending) && cycle - start < MaxCycles) @(negedge clk);
+    if (expected.size() != 0) fail($sformatf("%0d records missing", expected.size()));
+  endtask
+
+  initial begin
+    job_t job;
+    errors = 0;
+    records = 0;
+    invalid_records = 0;
+    dispatches = 0;
+    accepted = 0;
+    refused_full = 0;
+    refused_header = 0;
+    order_count = 0;
+    cycle = 0;
+    next_fill_tag = 8'h20;
+    next_job_tag = 16'h1000;
+    rec_ready_percent = 80;
+    hold_fills = 1'b0;
+    slot_gathers[0] = 0;
+    slot_gathers[1] = 0;
+    for (int unsigned core = 0; core < NumCores; core++) core_busy[core] = 1'b0;
+    staged = '{default: '0};
+    rst_n = 1'b0;
+    stage_we = 1'b0;
+    stage_word = '0;
+    stage_wdata = '0;
+    doorbell = 1'b0;
+    slot_full = '0;
+    slot_bound = '0;
+    slot_tag = '0;
+    slot_units = '0;
+    slot_older = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    $display("cb_sched_tb: %0d cores, %0d reorder entries", NumCores, RobEntries);
+
+    // Header refusals
+    job = random_job(4);
+    job.list_size = 2'd0;
+    post_job(job, 1'b0, 1'b0);
+    job = random_job(4);
+    job.rnti_count = 0;
+    post_job(job, 1'b0, 1'b0);
+    job = random_job(4);
+    job.rnti_count = 9;
+    post_job(job, 1'b0, 1'b0);
+    job = random_job(6);
+    job.cand_count = 6;
+    post_job(job, 1'b1, 1'b0);
+    job = random_job(3);
+    for (int unsigned cand = 0; cand < job.cand_count; cand++) job.cands[cand][19:16] = 4'd0;
+    post_job(job, 1'b0, 1'b0);
+    job = random_job(1);
+    job.cand_count = 70;
+    for (int unsigned cand = 0; cand < 70; cand++)
+    job.cands[cand] = {12'd0, 4'hf, 3'd0, 5'd1, 8'd0};
+    post_job(job, 1'b0, 1'b0);
+
+    // Fill the queue with no fills sent, then expect a full refusal
+    rec_ready_percent = 100;
+    hold_fills = 1'b1;
+    for (int unsigned index = 0; index < QueueDepth; index++) begin
+      job = random_job(3);
+      job.cands[0][19:16] = 4'h1;
+      post_job(job, 1'b0, 1'b0);
+    end
+    if (!queue_full || queue_count != 3'(QueueDepth)) fail("queue not full after four jobs");
+    post_job(random_job(2), 1'b0, 1'b1);
+    hold_fills = 1'b0;
+    $display("cb_sched_tb: refusals checked, %0d header, %0d full", refused_header, refused_full);
+
+    // Back-to-back jobs staged while earlier pairs still decode
+    for (int unsigned index = 0; index < Jobs; index++) begin
+      if (index % 40 == 0) rec_ready_percent = $urandom_range(20, 100);
+      while (queue_full) @(negedge clk);
+      job = random_job((index % 10 == 0) ? 80 : 10);
+      post_job(job, 1'b0, 1'b0);
+      if (index % 20 == 0) begin
+        $display("cb_sched_tb: job %0d, %0d records, %0d dispatched, %0d invalid", index, records,
+                 dispatches, invalid_records);
+      end
+    end
+    wait_idle();
+
+    $display("cb_sched_tb: %0d jobs accepted, %0d records, %0d dispatched, %0d invalid", accepted,
+             records, dispatches, invalid_records);
+    if (invalid_records == 0 || dispatches == 0 || refused_header != 6 || refused_full != 1) begin
+      fail("a case was not exercised");
+    end
+    if (errors != 0) begin
+      $fatal(1, "cb_sched_tb: FAIL, %0d errors", errors);
+    end
+    $display("cb_sched_tb: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,541 @@
+// Job queue and pair dispatch
+
+`include "cb_assert.svh"
+
+module cb_sched
+  import cb_pkg::*;
+#(
+    parameter int unsigned NumCores   = 1,
+    parameter int unsigned RobEntries = 4
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       stage_we_i,
+    input  logic          [         8:0]               stage_word_i,
+    input  logic          [        31:0]               stage_wdata_i,
+    output logic                                       queue_full_o,
+    input  logic                                       doorbell_i,
+    output logic                                       doorbell_done_o,
+    output logic          [         1:0]               doorbell_result_o,
+    output logic          [         7:0]               doorbell_pairs_m1_o,
+    output logic          [         2:0]               queue_count_o,
+    input  logic          [         1:0]               slot_full_i,
+    input  logic          [         1:0]               slot_bound_i,
+    input  logic          [         1:0][FillTagW-1:0] slot_tag_i,
+    input  logic          [         1:0][   UnitW-1:0] slot_units_i,
+    input  logic                                       slot_older_i,
+    output logic                                       head_wait_o,
+    output logic          [FillTagW-1:0]               head_tag_o,
+    output logic                                       bind_o,
+    output logic                                       bind_slot_o,
+    output logic                                       release_o,
+    output logic                                       release_slot_o,
+    input  tbl_snapshot_t                              snap_i,
+    output logic                                       snap_take_o,
+    output logic          [NumCores-1:0]               pair_valid_o,
+    input  logic          [NumCores-1:0]               pair_ready_i,
+    output pair_desc_t                                 pair_o,
+    input  logic          [NumCores-1:0]               gather_done_i,
+    input  logic          [NumCores-1:0]               gather_done_slot_i,
+    input  logic          [NumCores-1:0]               result_valid_i,
+    output logic          [NumCores-1:0]               result_ready_o,
+    input  logic          [NumCores-1:0][         3:0] result_rob_idx_i,
+    input  core_result_t  [NumCores-1:0]               result_i,
+    input  logic          [NumCores-1:0]               core_online_i,
+    output logic                                       rec_valid_o,
+    input  logic                                       rec_ready_i,
+    output record_t                                    rec_o,
+    output logic                                       rec_last_o,
+    output logic                                       pending_o,
+    output logic                                       busy_o
+);
+
+  localparam int unsigned CandRamDepth = QueueDepth * MaxCands;
+  localparam int unsigned CandRamW = 32;
+  localparam int unsigned CandAddrW = $clog2(CandRamDepth);
+  localparam int unsigned CoreIdxW = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned GatherCountW = PairIdxW + 1;
+  localparam logic [2:0] FullCount = 3'(QueueDepth);
+  localparam logic [7:0] PbchALen = 8'd32;
+  localparam logic [7:0] MaxALenLevel1 = 8'(LlrsPerUnit - CrcW);
+
+  // Queued job, everything but its candidates
+  typedef struct packed {
+    logic [JobTagW-1:0]             job_tag;
+    logic [FillTagW-1:0]            fill_tag;
+    list_e                          list_size;
+    logic [CandIdxW:0]              cand_count;
+    logic [3:0]                     rnti_count;
+    logic                           force_set;
+    logic [SetIdxW-1:0]             forced_set;
+    size_entry_t [NumSizes-1:0]     sizes;
+    logic [MaxRntis-1:0][RntiW-1:0] rntis;
+    logic [PairIdxW:0]              pair_count;
+  } job_t;
+
+  // Staging and doorbell
+  logic stage_cand_we;
+  logic [CandIdxW-1:0] stage_cand_idx;
+  cand_entry_t stage_cand;
+  logic accept;
+  job_t staged_job;
+
+  // Queue
+  job_t [QueueDepth-1:0] jobs_q;
+  logic [QueueIdxW-1:0] head_q;
+  logic [QueueIdxW-1:0] tail_q;
+  logic [2:0] count_q;
+  job_t head_job;
+  logic job_end;
+
+  // Binding of the head job
+  logic bound_q;
+  logic bound_slot_q;
+  logic [UnitW-1:0] bound_units_q;
+  logic [1:0] tag_match;
+  logic bind_now;
+  logic bind_slot_now;
+
+  // Candidate fetch
+  logic ram_req;
+  logic ram_we;
+  logic [CandAddrW-1:0] ram_addr;
+  logic [CandRamW-1:0] ram_wdata;
+  // The candidate fields fill the low bits of each RAM word, the rest stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CandRamW-1:0] ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fetch;
+  logic [CandIdxW:0] fetch_idx_q;
+  logic inflight_q;
+  logic [CandIdxW-1:0] inflight_idx_q;
+  logic [1:0] buffer_valid_q;
+  cand_entry_t [1:0] buffer_cand_q;
+  logic [1:0][CandIdxW-1:0] buffer_idx_q;
+  logic buffer_push;
+  logic buffer_pop;
+  logic [1:0] buffer_count;
+
+  // Pair enumeration
+  logic cand_valid_q;
+  logic [UnitW-1:0] cand_first_unit_q;
+  logic [4:0] cand_level_q;
+  logic [CandIdxW-1:0] cand_idx_q;
+  logic [NumSizes-1:0] mask_left_q;
+  logic [PairIdxW-1:0] pair_num_q;
+  logic [1:0] size_idx;
+  logic emit;
+  logic cand_finished;
+  size_entry_t size_entry;
+  logic [7:0] a_len;
+  logic [2:0] al_log2;
+  logic level_ok;
+  logic pair_invalid;
+
+  // Pair register and dispatch
+  logic pair_valid_q;
+  logic pair_invalid_q;
+  pair_desc_t pair_q;
+  logic pair_leave;
+  logic [NumCores-1:0] core_free;
+  logic [NumCores-1:0] core_grant;
+  logic [CoreIdxW-1:0] rr_q;
+  logic any_core;
+  logic dispatch;
+  logic rob_free;
+  logic [3:0] rob_idx;
+  logic rob_waiting;
+
+  // Slot bookkeeping
+  logic [1:0][GatherCountW-1:0] gathers_q;
+  logic [1:0] enum_done_q;
+  logic [1:0] release_ready;
+  logic release_pulse;
+  logic release_slot;
+
+  // Staging registers and doorbell check
+  cb_sched_stage u_stage (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .stage_we_i         (stage_we_i),
+      .stage_word_i       (stage_word_i),
+      .stage_wdata_i      (stage_wdata_i),
+      .doorbell_i         (doorbell_i),
+      .queue_count_i      (count_q),
+      .cand_we_o          (stage_cand_we),
+      .cand_idx_o         (stage_cand_idx),
+      .cand_o             (stage_cand),
+      .accept_o           (accept),
+      .job_tag_o          (staged_job.job_tag),
+      .fill_tag_o         (staged_job.fill_tag),
+      .list_size_o        (staged_job.list_size),
+      .cand_count_o       (staged_job.cand_count),
+      .rnti_count_o       (staged_job.rnti_count),
+      .force_set_o        (staged_job.force_set),
+      .forced_set_o       (staged_job.forced_set),
+      .sizes_o            (staged_job.sizes),
+      .rntis_o            (staged_job.rntis),
+      .pair_count_o       (staged_job.pair_count),
+      .doorbell_done_o    (doorbell_done_o),
+      .doorbell_result_o  (doorbell_result_o),
+      .doorbell_pairs_m1_o(doorbell_pairs_m1_o)
+  );
+
+  // Queue jobs at an accepted doorbell and free the head after its last pair
+  assign head_job = jobs_q[head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (accept) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (job_end) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + 3'(accept) - 3'(job_end);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      jobs_q[tail_q] <= staged_job;
+    end
+  end
+
+  assign queue_full_o = count_q == FullCount;
+  assign queue_count_o = count_q;
+
+  // Bind the head job to its fill, the older one if both match
+  assign head_wait_o = (count_q != '0) && !bound_q;
+  assign head_tag_o = head_job.fill_tag;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      tag_match[slot] = slot_full_i[slot] && !slot_bound_i[slot]
+          && (slot_tag_i[slot] == head_job.fill_tag);
+    end
+  end
+
+  assign bind_now = head_wait_o && (|tag_match);
+  assign bind_slot_now = (&tag_match) ? slot_older_i : tag_match[1];
+  assign bind_o = bind_now;
+  assign bind_slot_o = bind_slot_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= 1'b0;
+      bound_slot_q <= 1'b0;
+      bound_units_q <= '0;
+    end else if (job_end) begin
+      bound_q <= 1'b0;
+    end else if (bind_now) begin
+      bound_q <= 1'b1;
+      bound_slot_q <= bind_slot_now;
+      bound_units_q <= slot_units_i[bind_slot_now];
+    end
+  end
+
+  // Share the candidate RAM, staging writes first
+  assign fetch = bound_q && !job_end && (fetch_idx_q < head_job.cand_count) && !stage_cand_we
+      && ((buffer_count + 2'(inflight_q)) < 2'd2);
+  assign ram_req = stage_cand_we || fetch;
+  assign ram_we = stage_cand_we;
+  assign ram_addr = stage_cand_we ? {tail_q, stage_cand_idx} : {head_q, CandIdxW'(fetch_idx_q)};
+  assign ram_wdata = CandRamW'(stage_cand);
+
+  cb_ram_sp #(
+      .Depth(CandRamDepth),
+      .Width(CandRamW)
+  ) u_cand_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Hold up to two fetched candidates ahead of the enumeration
+  assign buffer_count = 2'(buffer_valid_q[0]) + 2'(buffer_valid_q[1]);
+  assign buffer_push  = inflight_q;
+  assign buffer_pop   = buffer_valid_q[0] && (!cand_valid_q || cand_finished);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_idx_q <= '0;
+      inflight_q <= 1'b0;
+      inflight_idx_q <= '0;
+      buffer_valid_q <= '0;
+      buffer_cand_q <= '0;
+      buffer_idx_q <= '0;
+    end else if (job_end) begin
+      fetch_idx_q <= '0;
+      inflight_q <= 1'b0;
+      buffer_valid_q <= '0;
+    end else begin
+      inflight_q <= fetch;
+      if (fetch) begin
+        fetch_idx_q <= fetch_idx_q + 1'b1;
+        inflight_idx_q <= CandIdxW'(fetch_idx_q);
+      end
+      unique case ({
+        buffer_push, buffer_pop
+      })
+        2'b10: begin
+          buffer_valid_q[buffer_valid_q[0]] <= 1'b1;
+          buffer_cand_q[buffer_valid_q[0]]  <= cand_entry_t'(ram_rdata);
+          buffer_idx_q[buffer_valid_q[0]]   <= inflight_idx_q;
+        end
+        2'b01: begin
+          buffer_valid_q   <= {1'b0, buffer_valid_q[1]};
+          buffer_cand_q[0] <= buffer_cand_q[1];
+          buffer_idx_q[0]  <= buffer_idx_q[1];
+        end
+        2'b11: begin
+          if (buffer_valid_q[1]) begin
+            buffer_cand_q[0] <= buffer_cand_q[1];
+            buffer_idx_q[0]  <= buffer_idx_q[1];
+            buffer_cand_q[1] <= cand_entry_t'(ram_rdata);
+            buffer_idx_q[1]  <= inflight_idx_q;
+          end else begin
+            buffer_cand_q[0] <= cand_entry_t'(ram_rdata);
+            buffer_idx_q[0]  <= inflight_idx_q;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Walk the size mask of the current candidate, lowest size first
+  always_comb begin
+    size_idx = 2'd3;
+    for (int size = NumSizes - 1; size >= 0; size--) begin
+      if (mask_left_q[size]) begin
+        size_idx = 2'(size);
+      end
+    end
+  end
+
+  assign emit = cand_valid_q && (mask_left_q != '0) && (!pair_valid_q || pair_leave);
+  assign cand_finished = (mask_left_q == '0)
+      || (emit && ((mask_left_q & ~(NumSizes'(1) << size_idx)) == '0));
+  assign job_end = emit && ((PairIdxW + 1)'(pair_num_q) == head_job.pair_count - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_first_unit_q <= '0;
+      cand_level_q <= '0;
+      cand_idx_q <= '0;
+      mask_left_q <= '0;
+      pair_num_q <= '0;
+    end else if (job_end) begin
+      cand_valid_q <= 1'b0;
+      mask_left_q  <= '0;
+      pair_num_q   <= '0;
+    end else begin
+      if (emit) begin
+        mask_left_q <= mask_left_q & ~(NumSizes'(1) << size_idx);
+        pair_num_q  <= pair_num_q + 1'b1;
+      end
+      if (buffer_pop) begin
+        cand_valid_q <= 1'b1;
+        cand_first_unit_q <= buffer_cand_q[0].first_unit;
+        cand_level_q <= buffer_cand_q[0].level;
+        cand_idx_q <= buffer_idx_q[0];
+        mask_left_q <= buffer_cand_q[0].size_mask;
+      end else if (cand_valid_q && cand_finished) begin
+        cand_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Check the pair against the rules for invalid pairs
+  assign size_entry = head_job.sizes[size_idx];
+  assign a_len = size_entry.pbch ? PbchALen : ((size_entry.a_len < 8'(MinA)) ? 8'(MinA)
+                                                                              : size_entry.a_len);
+
+  always_comb begin
+    level_ok = 1'b1;
+    al_log2  = 3'd0;
+    unique case (cand_level_q)
+      5'd1: al_log2 = 3'd0;
+      5'd2: al_log2 = 3'd1;
+      5'd4: al_log2 = 3'd2;
+      5'd8: al_log2 = 3'd3;
+      5'd16: al_log2 = 3'd4;
+      default: level_ok = 1'b0;
+    endcase
+  end
+
+  assign pair_invalid = !size_entry.valid
+      || (!size_entry.pbch && ((size_entry.a_len == '0) || (size_entry.a_len > 8'(MaxA))))
+      || !level_ok
+      || ((9'(cand_first_unit_q) + 9'(cand_level_q)) > 9'(bound_units_q))
+      || (size_entry.pbch && (cand_level_q != 5'd8))
+      || (!size_entry.pbch && (cand_level_q == 5'd1) && (a_len > MaxALenLevel1));
+
+  // Register the pair with its job context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      pair_invalid_q <= 1'b0;
+      pair_q <= '0;
+    end else begin
+      if (pair_leave) begin
+        pair_valid_q <= 1'b0;
+      end
+      if (emit) begin
+        pair_valid_q <= 1'b1;
+        pair_invalid_q <= pair_invalid;
+        pair_q.job_tag <= head_job.job_tag;
+        pair_q.pair_num <= pair_num_q;
+        pair_q.cand_idx <= cand_idx_q;
+        pair_q.size_idx <= size_idx;
+        pair_q.list_size <= head_job.list_size;
+        pair_q.pbch <= size_entry.pbch;
+        pair_q.a_len <= a_len;
+        pair_q.al_log2 <= al_log2;
+        pair_q.first_unit <= cand_first_unit_q;
+        pair_q.slot <= bound_slot_q;
+        pair_q.rnti_count <= head_job.rnti_count;
+        pair_q.rnti <= head_job.rntis;
+        pair_q.force_set <= head_job.force_set;
+        pair_q.forced_set <= head_job.forced_set;
+        pair_q.last_pair <= job_end;
+      end
+    end
+  end
+
+  // Pick a free online core round-robin
+  assign core_free = pair_ready_i & core_online_i;
+
+  always_comb begin
+    core_grant = '0;
+    any_core   = 1'b0;
+    for (int unsigned offset = 0; offset < NumCores; offset++) begin
+      int unsigned core;
+      core = int'(rr_q) + offset;
+      if (core >= NumCores) begin
+        core = core - NumCores;
+      end
+      if (!any_core && core_free[core]) begin
+        any_core = 1'b1;
+        core_grant[core] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (dispatch) begin
+      for (int unsigned core = 0; core < NumCores; core++) begin
+        if (core_grant[core]) begin
+          rr_q <= (core == NumCores - 1) ? '0 : CoreIdxW'(core + 1);
+        end
+      end
+    end
+  end
+
+  // Dispatch valid pairs, retire invalid ones straight into the reorder buffer
+  assign dispatch = pair_valid_q && !pair_invalid_q && rob_free && any_core;
+  assign pair_leave = pair_valid_q && rob_free && (pair_invalid_q || any_core);
+  assign pair_valid_o = dispatch ? core_grant : '0;
+  assign snap_take_o = dispatch;
+
+  always_comb begin
+    pair_o = pair_q;
+    pair_o.rob_idx = rob_idx;
+    pair_o.snap = snap_i;
+  end
+
+  cb_sched_rob #(
+      .NumCores  (NumCores),
+      .RobEntries(RobEntries)
+  ) u_rob (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .free_o           (rob_free),
+      .alloc_idx_o      (rob_idx),
+      .alloc_i          (pair_leave),
+      .alloc_invalid_i  (pair_invalid_q),
+      .alloc_job_tag_i  (pair_q.job_tag),
+      .alloc_pair_num_i (pair_q.pair_num),
+      .alloc_cand_idx_i (pair_q.cand_idx),
+      .alloc_size_idx_i (pair_q.size_idx),
+      .alloc_list_size_i(pair_q.list_size),
+      .alloc_a_len_i    (pair_q.a_len),
+      .alloc_last_i     (pair_q.last_pair),
+      .result_valid_i   (result_valid_i),
+      .result_rob_idx_i (result_rob_idx_i),
+      .result_i         (result_i),
+      .rec_valid_o      (rec_valid_o),
+      .rec_ready_i      (rec_ready_i),
+      .rec_o            (rec_o),
+      .rec_last_o       (rec_last_o),
+      .pending_o        (pending_o),
+      .waiting_o        (rob_waiting)
+  );
+
+  assign result_ready_o = '1;
+
+  // Release a slot once its job has left the pair register and every
+  // dispatched pair of it has gathered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gathers_q   <= '0;
+      enum_done_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        logic [GatherCountW-1:0] done_count;
+        done_count = '0;
+        for (int unsigned core = 0; core < NumCores; core++) begin
+          if (gather_done_i[core] && (gather_done_slot_i[core] == 1'(slot))) begin
+            done_count = done_count + 1'b1;
+          end
+        end
+        gathers_q[slot] <= gathers_q[slot] + GatherCountW'(dispatch && (pair_q.slot == 1'(slot)))
+            - done_count;
+        if (release_pulse && (release_slot == 1'(slot))) begin
+          enum_done_q[slot] <= 1'b0;
+        end else if (pair_leave && pair_q.last_pair && (pair_q.slot == 1'(slot))) begin
+          enum_done_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign release_ready = enum_done_q & slot_bound_i & {gathers_q[1] == '0, gathers_q[0] == '0};
+  assign release_pulse = |release_ready;
+  assign release_slot = !release_ready[0];
+  assign release_o = release_pulse;
+  assign release_slot_o = release_slot;
+
+  assign busy_o = (count_q != '0) || pair_valid_q || rob_waiting;
+
+  // Check the queue, the dispatch handshake and the slot counters
+  `CB_ASSERT(CountInRange, count_q <= FullCount)
+  `CB_ASSERT(NoAcceptWhenFull, accept |-> count_q != FullCount)
+  `CB_ASSERT(NoStagingWhenFull, stage_we_i |-> count_q != FullCount)
+  `CB_ASSERT(JobEndWhileBound, job_end |-> bound_q)
+  `CB_ASSERT(BindOnlyWhenWaiting, bind_now |-> !bound_q && count_q != '0)
+  `CB_ASSERT(OneCorePerCycle, $onehot0(pair_valid_o))
+  `CB_ASSERT(DispatchToFreeCore, (pair_valid_o & ~core_free) == '0)
+  `CB_ASSERT(PairHeld, pair_valid_q && !pair_leave |=> pair_valid_q && $stable(pair_q))
+  `CB_ASSERT(GatherDoneCounted,
+             (gathers_q[0] <= GatherCountW'(MaxPairs)) && (gathers_q[1] <= GatherCountW'(MaxPairs)))
+  `CB_ASSERT(ReleaseOnlyBound, release_pulse |-> slot_bound_i[release_slot])
+  `CB_ASSERT(BufferInOrder, buffer_valid_q[1] |-> buffer_valid_q[0])
+  `CB_ASSERT(NoBufferOverrun, buffer_push |-> !(&buffer_valid_q) || buffer_pop)
+  `CB_COVER(InvalidPair, pair_leave && pair_invalid_q)
+  `CB_COVER(DispatchStallOnRob, pair_valid_q && !rob_free)
+  `CB_COVER(TwoSlotsBound, &slot_bound_i)
+
+endmodule

@@ -1,0 +1,238 @@
+// Job staging registers and doorbell check
+
+`include "cb_assert.svh"
+
+module cb_sched_stage
+  import cb_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  stage_we_i,
+    input  logic        [         8:0]            stage_word_i,
+    // Reserved bits of the staging words are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [        31:0]            stage_wdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                  doorbell_i,
+    input  logic        [         2:0]            queue_count_i,
+    output logic                                  cand_we_o,
+    output logic        [CandIdxW-1:0]            cand_idx_o,
+    output cand_entry_t                           cand_o,
+    output logic                                  accept_o,
+    output logic        [ JobTagW-1:0]            job_tag_o,
+    output logic        [FillTagW-1:0]            fill_tag_o,
+    output list_e                                 list_size_o,
+    output logic        [  CandIdxW:0]            cand_count_o,
+    output logic        [         3:0]            rnti_count_o,
+    output logic                                  force_set_o,
+    output logic        [ SetIdxW-1:0]            forced_set_o,
+    output size_entry_t [NumSizes-1:0]            sizes_o,
+    output logic        [MaxRntis-1:0][RntiW-1:0] rntis_o,
+    output logic        [  PairIdxW:0]            pair_count_o,
+    output logic                                  doorbell_done_o,
+    output logic        [         1:0]            doorbell_result_o,
+    output logic        [         7:0]            doorbell_pairs_m1_o
+);
+
+  localparam int unsigned Groups = 16;
+  localparam int unsigned GroupSize = MaxCands / Groups;
+  localparam int unsigned GroupSumW = $clog2(GroupSize * NumSizes + 1);
+  localparam int unsigned TotalW = $clog2(MaxCands * NumSizes + 1);
+  localparam logic [8:0] WordHdr0 = 9'd0;
+  localparam logic [8:0] WordHdr1 = 9'd1;
+  localparam logic [8:0] WordSize = 9'd4;
+  localparam logic [8:0] WordRnti = 9'd8;
+  localparam logic [1:0] ResultAccepted = 2'd1;
+  localparam logic [1:0] ResultFull = 2'd2;
+  localparam logic [1:0] ResultHeader = 2'd3;
+
+  // Staging registers
+  logic [JobTagW-1:0] job_tag_q;
+  logic [FillTagW-1:0] fill_tag_q;
+  logic [1:0] list_q;
+  logic [CandIdxW:0] cand_count_q;
+  logic [3:0] rnti_count_q;
+  logic force_q;
+  logic [SetIdxW-1:0] forced_set_q;
+  size_entry_t [NumSizes-1:0] sizes_q;
+  logic [MaxRntis-1:0][RntiW-1:0] rntis_q;
+  logic [MaxCands-1:0] written_q;
+  logic [MaxCands-1:0][NumSizes-1:0] mask_q;
+  logic is_cand;
+
+  // Check pipeline
+  logic check1_q;
+  logic check2_q;
+  logic [Groups-1:0][GroupSumW-1:0] group_sum_q;
+  logic [Groups-1:0] group_written_q;
+  logic [TotalW-1:0] total_q;
+  logic all_written_q;
+  logic header_ok;
+  logic done_q;
+  logic [1:0] result_q;
+  logic [7:0] pairs_m1_q;
+  logic accept;
+
+  // Decode staging writes
+  assign is_cand = stage_word_i[8];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_tag_q <= '0;
+      fill_tag_q <= '0;
+      list_q <= '0;
+      cand_count_q <= '0;
+      rnti_count_q <= '0;
+      force_q <= 1'b0;
+      forced_set_q <= '0;
+      sizes_q <= '0;
+      rntis_q <= '0;
+    end else if (stage_we_i && !is_cand) begin
+      if (stage_word_i == WordHdr0) begin
+        job_tag_q <= stage_wdata_i[15:0];
+        fill_tag_q <= stage_wdata_i[23:16];
+        list_q <= stage_wdata_i[25:24];
+      end
+      if (stage_word_i == WordHdr1) begin
+        cand_count_q <= stage_wdata_i[8:0];
+        rnti_count_q <= stage_wdata_i[19:16];
+        force_q <= stage_wdata_i[24];
+        forced_set_q <= stage_wdata_i[31:28];
+      end
+      for (int unsigned size = 0; size < NumSizes; size++) begin
+        if (stage_word_i == WordSize + 9'(size)) begin
+          sizes_q[size].valid <= stage_wdata_i[31];
+          sizes_q[size].pbch  <= stage_wdata_i[8];
+          sizes_q[size].a_len <= stage_wdata_i[7:0];
+        end
+      end
+      for (int unsigned rnti = 0; rnti < MaxRntis; rnti++) begin
+        if (stage_word_i == WordRnti + 9'(rnti)) begin
+          rntis_q[rnti] <= stage_wdata_i[15:0];
+        end
+      end
+    end
+  end
+
+  // Mirror the written flag and size mask of every candidate. Every doorbell
+  // clears the flags once its check has read them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      mask_q <= '0;
+    end else begin
+      if (done_q) begin
+        written_q <= '0;
+      end
+      if (stage_we_i && is_cand) begin
+        written_q[stage_word_i[7:0]] <= 1'b1;
+        mask_q[stage_word_i[7:0]] <= stage_wdata_i[19:16];
+      end
+    end
+  end
+
+  assign cand_we_o = stage_we_i && is_cand;
+  assign cand_idx_o = stage_word_i[7:0];
+  assign cand_o.size_mask = stage_wdata_i[19:16];
+  assign cand_o.level = stage_wdata_i[12:8];
+  assign cand_o.first_unit = stage_wdata_i[7:0];
+
+  // Count pairs per group of candidates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check1_q <= 1'b0;
+      group_sum_q <= '0;
+      group_written_q <= '0;
+    end else begin
+      check1_q <= doorbell_i;
+      if (doorbell_i) begin
+        for (int unsigned group = 0; group < Groups; group++) begin
+          logic [GroupSumW-1:0] sum;
+          logic all_written;
+          sum = '0;
+          all_written = 1'b1;
+          for (int unsigned member = 0; member < GroupSize; member++) begin
+            int unsigned cand;
+            cand = group * GroupSize + member;
+            if ((CandIdxW + 1)'(cand) < cand_count_q) begin
+              sum = sum + GroupSumW'($countones(mask_q[cand]));
+              all_written = all_written && written_q[cand];
+            end
+          end
+          group_sum_q[group] <= sum;
+          group_written_q[group] <= all_written;
+        end
+      end
+    end
+  end
+
+  // Add the groups
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check2_q <= 1'b0;
+      total_q <= '0;
+      all_written_q <= 1'b0;
+    end else begin
+      check2_q <= check1_q;
+      if (check1_q) begin
+        logic [TotalW-1:0] total;
+        total = '0;
+        for (int unsigned group = 0; group < Groups; group++) begin
+          total = total + TotalW'(group_sum_q[group]);
+        end
+        total_q <= total;
+        all_written_q <= &group_written_q;
+      end
+    end
+  end
+
+  // Decide, with the full check first
+  assign header_ok = (list_q != 2'd0) && (cand_count_q != '0)
+      && (cand_count_q <= (CandIdxW + 1)'(MaxCands)) && (rnti_count_q != '0)
+      && (rnti_count_q <= 4'(MaxRntis)) && all_written_q && (total_q != '0)
+      && (total_q <= TotalW'(MaxPairs));
+  assign accept = check2_q && (queue_count_i != 3'(QueueDepth)) && header_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+      result_q <= '0;
+      pairs_m1_q <= '0;
+    end else begin
+      done_q <= check2_q;
+      if (check2_q) begin
+        if (queue_count_i == 3'(QueueDepth)) begin
+          result_q <= ResultFull;
+        end else if (!header_ok) begin
+          result_q <= ResultHeader;
+        end else begin
+          result_q <= ResultAccepted;
+        end
+      end
+      if (accept) begin
+        pairs_m1_q <= 8'(total_q - 1'b1);
+      end
+    end
+  end
+
+  assign accept_o = accept;
+  assign job_tag_o = job_tag_q;
+  assign fill_tag_o = fill_tag_q;
+  assign list_size_o = list_e'(list_q);
+  assign cand_count_o = cand_count_q;
+  assign rnti_count_o = rnti_count_q;
+  assign force_set_o = force_q;
+  assign forced_set_o = forced_set_q;
+  assign sizes_o = sizes_q;
+  assign rntis_o = rntis_q;
+  assign pair_count_o = (PairIdxW + 1)'(total_q);
+  assign doorbell_done_o = done_q;
+  assign doorbell_result_o = result_q;
+  assign doorbell_pairs_m1_o = pairs_m1_q;
+
+  // Staging is quiet while a doorbell is checked
+  `CB_ASSERT(NoStagingDuringCheck, (check1_q || check2_q) |-> !stage_we_i)
+  `CB_ASSERT(NoDoorbellDuringCheck, (check1_q || check2_q) |-> !doorbell_i)
+  `CB_ASSERT(KnownStaging, !$isunknown(stage_we_i) && !$isunknown(doorbell_i))
+
+endmodule
