@@ -90,7 +90,10 @@ module cb_llr_in
   // Gather pipeline
   logic [CoreIdxW-1:0] rr_q;
   logic [NumCores-1:0] grant;
-  logic [CoreIdxW-1:0] grant_idx;
+  logic [CoreIdxW-1:0] rr_next;
+  logic grant_slot;
+  logic [UnitW-1:0] grant_unit;
+  logic [2:0] grant_beat;
   logic any_grant;
   logic read_valid_q;
   logic read_slot_q;
@@ -240,21 +243,40 @@ module cb_llr_in
     end
   end
 
-  // Pick the next core round-robin from the last one served
+  // Pick the next core round-robin, first from the last one served upwards
   always_comb begin
+    logic [NumCores-1:0] upper;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      upper[core] = gather_req_i[core] && (CoreIdxW'(core) >= rr_q);
+    end
     grant = '0;
-    grant_idx = '0;
     any_grant = 1'b0;
-    for (int unsigned offset = 0; offset < NumCores; offset++) begin
-      int unsigned core;
-      core = int'(rr_q) + offset;
-      if (core >= NumCores) begin
-        core = core - NumCores;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (!any_grant && upper[core]) begin
+        any_grant   = 1'b1;
+        grant[core] = 1'b1;
       end
+    end
+    for (int unsigned core = 0; core < NumCores; core++) begin
       if (!any_grant && gather_req_i[core]) begin
         any_grant   = 1'b1;
         grant[core] = 1'b1;
-        grant_idx   = CoreIdxW'(core);
+      end
+    end
+  end
+
+  // Select the granted request without a variable index
+  always_comb begin
+    rr_next = rr_q;
+    grant_slot = 1'b0;
+    grant_unit = '0;
+    grant_beat = '0;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (grant[core]) begin
+        rr_next = (core == NumCores - 1) ? '0 : CoreIdxW'(core + 1);
+        grant_slot = gather_slot_i[core];
+        grant_unit = gather_unit_i[core];
+        grant_beat = gather_beat_i[core];
       end
     end
   end
@@ -273,10 +295,9 @@ module cb_llr_in
       read_valid_q <= any_grant;
       read_core_q  <= grant;
       if (any_grant) begin
-        rr_q <= (grant_idx == CoreIdxW'(NumCores - 1)) ? '0 : grant_idx + 1'b1;
-        read_slot_q <= gather_slot_i[grant_idx];
-        read_row_q <= RowW'({gather_unit_i[grant_idx], 3'd0}) - RowW'(gather_unit_i[grant_idx])
-            + RowW'(gather_beat_i[grant_idx]);
+        rr_q <= rr_next;
+        read_slot_q <= grant_slot;
+        read_row_q <= RowW'({grant_unit, 3'd0}) - RowW'(grant_unit) + RowW'(grant_beat);
       end
     end
   end
@@ -374,10 +395,9 @@ module cb_llr_in
   `CB_ASSERT(ReleaseBound, release_i |-> bound_q[release_slot_i])
   `CB_ASSERT(NoBindAndReleaseSameSlot, bind_i && release_i |-> bind_slot_i != release_slot_i)
   `CB_ASSERT(GrantOneHot, $onehot0(gather_gnt_o))
-  `CB_ASSERT(GatherBound, any_grant |-> bound_q[gather_slot_i[grant_idx]])
-  `CB_ASSERT(
-      GatherInRange,
-      any_grant |-> 32'(gather_unit_i[grant_idx]) < SlotUnits && 32'(gather_beat_i[grant_idx]) < BeatsPerUnit)
+  `CB_ASSERT(GatherBound, any_grant |-> bound_q[grant_slot])
+  `CB_ASSERT(GatherInRange,
+             any_grant |-> 32'(grant_unit) < SlotUnits && 32'(grant_beat) < BeatsPerUnit)
   `CB_COVER(OrphanAtBind, bind_drop)
   `CB_COVER(OrphanWhileWaiting, wait_drop)
   `CB_COVER(Overflow, overflow_q)

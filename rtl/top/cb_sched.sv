@@ -413,18 +413,23 @@ module cb_sched
     end
   end
 
-  // Pick a free online core round-robin
   assign core_free = pair_ready_i & core_online_i;
 
+  // Pick a free online core round-robin, first from the last one served upwards
   always_comb begin
+    logic [NumCores-1:0] upper;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      upper[core] = core_free[core] && (CoreIdxW'(core) >= rr_q);
+    end
     core_grant = '0;
     any_core   = 1'b0;
-    for (int unsigned offset = 0; offset < NumCores; offset++) begin
-      int unsigned core;
-      core = int'(rr_q) + offset;
-      if (core >= NumCores) begin
-        core = core - NumCores;
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (!any_core && upper[core]) begin
+        any_core = 1'b1;
+        core_grant[core] = 1'b1;
       end
+    end
+    for (int unsigned core = 0; core < NumCores; core++) begin
       if (!any_core && core_free[core]) begin
         any_core = 1'b1;
         core_grant[core] = 1'b1;
