@@ -8,3 +8,30 @@ common/cb_reset_sync.sv
 common/cb_fifo.sv
 top/cb_csr.sv
 top/cb_tbl.sv
+top/cb_llr_in.sv
+top/cb_sched_stage.sv
+top/cb_sched_rob.sv
+top/cb_sched.sv
+top/cb_out.sv
+front/cb_rrec.sv
+front/cb_quant.sv
+core/cb_plan_frozen.sv
+core/cb_plan_info.sv
+core/cb_plan_tree.sv
+core/cb_plan.sv
+core/cb_pe_chan.sv
+core/cb_pe_imem.sv
+core/cb_pe_tcopy.sv
+core/cb_pe_lane.sv
+core/cb_pe.sv
+core/cb_path_crc.sv
+core/cb_path_mem.sv
+core/cb_path_pen.sv
+core/cb_path_post.sv
+core/cb_path_psum.sv
+core/cb_path_rank.sv
+core/cb_path_sort.sv
+core/cb_path_ctrl.sv
+core/cb_path.sv
+core/cb_core.sv
+top/cb_top.sv

@@ -180,6 +180,8 @@ module cb_csr
   logic [7:0]                err_clear;
   logic                      doorbell_refused;
   logic                      unused_addr_bits;
+  logic [15:0][BoundaryW-1:0] boundary_shadow_pad;
+  logic [15:0][BoundaryW-1:0] boundary_active_pad;
 
   // Accept address and data separately
   assign s_axil_awready_o = up_q && !aw_held_q;
@@ -232,6 +234,10 @@ module cb_csr
     end
   end
 
+  // Pad the boundary arrays to a power of two for the read mux
+  assign boundary_shadow_pad = {BoundaryW'(0), boundary_shadow_q};
+  assign boundary_active_pad = {BoundaryW'(0), snap_i.boundary};
+
   // Perform one read per request
   assign rd_fire = s_axil_arvalid_i && s_axil_arready_o;
   assign rd_addr = {s_axil_araddr_i[15:2], 2'b00};
@@ -283,10 +289,10 @@ module cb_csr
         end
       end
       ((rd_addr >= AddrBoundShadow) && (rd_addr < AddrBoundShadow + 16'(4 * NumBoundaries))): begin
-        rd_value[BoundaryW-1:0] = boundary_shadow_q[rd_addr[5:2]];
+        rd_value[BoundaryW-1:0] = boundary_shadow_pad[rd_addr[5:2]];
       end
       ((rd_addr >= AddrBound) && (rd_addr < AddrBound + 16'(4 * NumBoundaries))): begin
-        rd_value[BoundaryW-1:0] = snap_i.boundary[rd_addr[5:2]];
+        rd_value[BoundaryW-1:0] = boundary_active_pad[rd_addr[5:2]];
       end
       (rd_addr == AddrCoreOnline): rd_value[NumCores-1:0] = core_online_q;
       (rd_addr == AddrCoreStatus): rd_value[NumCores-1:0] = core_busy_i;

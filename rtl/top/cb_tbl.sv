@@ -209,7 +209,11 @@ module cb_tbl
             load_burst_q <= '0;
             load_error_q <= 1'b0;
             crc_q <= '1;
-            serial_q[free_bank] <= serial_q[free_bank] + LoadSerialW'(1);
+            for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+              if (free_bank == BankIdxW'(bank)) begin
+                serial_q[bank] <= serial_q[bank] + LoadSerialW'(1);
+              end
+            end
           end
         end
         LOAD_ADDR: begin

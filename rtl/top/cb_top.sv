@@ -64,6 +64,7 @@ module cb_top
 );
 
   logic rst_n;
+  logic unused_control;
 
   // Control and status
   logic                                    stop;
@@ -96,7 +97,7 @@ module cb_top
   logic                                    slot_older;
   logic                                    head_wait;
   logic [FillTagW-1:0]                     head_tag;
-  logic                                    bind;
+  logic                                    bind_req;
   logic                                    bind_slot;
   logic                                    slot_release;
   logic                                    slot_release_slot;
@@ -264,7 +265,7 @@ module cb_top
     .slot_older_o    (slot_older),
     .head_wait_i     (head_wait),
     .head_tag_i      (head_tag),
-    .bind_i          (bind),
+    .bind_i          (bind_req),
     .bind_slot_i     (bind_slot),
     .release_i       (slot_release),
     .release_slot_i  (slot_release_slot),
@@ -303,7 +304,7 @@ module cb_top
     .slot_older_i        (slot_older),
     .head_wait_o         (head_wait),
     .head_tag_o          (head_tag),
-    .bind_o              (bind),
+    .bind_o              (bind_req),
     .bind_slot_o         (bind_slot),
     .release_o           (slot_release),
     .release_slot_o      (slot_release_slot),
@@ -406,6 +407,9 @@ module cb_top
     .m_axi_bready_o   (m_axi_bready),
     .m_axi_bresp_i    (m_axi_bresp)
   );
+
+  // Job abort and the scheduler's busy flag have no consumer until drain and abort are built
+  assign unused_control = ^{sched_busy, abort, abort_tag};
 
   // Decoder cores
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
