@@ -97,6 +97,7 @@ module cb_quant
   logic                                        no_table_q;
   logic                                        set_mapped;
   logic      [     BankIdxW-1:0]               set_bank;
+  logic      [  LoadSerialW-1:0]               set_serial;
   logic                                        copy_held;
 
   // Table copy
@@ -214,9 +215,19 @@ module cb_quant
   // Look up the chosen set. The copy is skipped when the idle half still holds
   // the bank with the same load serial.
   assign set_mapped = snap_i.set_valid[set_q];
-  assign set_bank = snap_i.set_bank[set_q];
+  assign set_bank   = snap_i.set_bank[set_q];
+
+  always_comb begin
+    set_serial = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (set_bank == BankIdxW'(bank)) begin
+        set_serial = bank_serial_i[bank];
+      end
+    end
+  end
+
   assign copy_held  = idle_tag_q.valid && (idle_tag_q.bank == set_bank)
-                     && (idle_tag_q.serial == bank_serial_i[set_bank]);
+                     && (idle_tag_q.serial == set_serial);
 
   // Sequence the pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,7 +286,7 @@ module cb_quant
       fetch_req_q    <= 1'b1;
       fetch_row_q    <= '0;
       fetch_bank_q   <= set_bank;
-      fetch_serial_q <= bank_serial_i[set_bank];
+      fetch_serial_q <= set_serial;
     end else if (tbl_req_o && tbl_gnt_i) begin
       fetch_row_q <= fetch_row_q + 1'b1;
       if (fetch_row_q == ImageRowW'(LastCopyRow)) begin

@@ -104,14 +104,23 @@ module cb_rrec
   logic                                              acc_valid_q;
   logic                                              acc_last_q;
   logic     [    Lanes-1:0][          7:0]           acc_llr_q;
-  logic     [      LaneW:0]                          acc_count_q;
-  logic     [     PosW-1:0]                          acc_pos_q;
+  logic     [    Lanes-1:0]                          acc_we_q;
+  logic     [    Lanes-1:0][StoreRowW-1:0]           acc_row_q;
+  logic     [    Lanes-1:0][    LaneW-1:0]           acc_offset_q;
+  logic     [    Lanes-1:0]                          lane_we;
+  logic     [    Lanes-1:0][StoreRowW-1:0]           lane_row;
+  logic     [    Lanes-1:0][    LaneW-1:0]           lane_offset;
   logic     [    LaneW-1:0]                          first_lane;
   logic     [StoreRowW-1:0]                          first_row;
   logic     [StoreRowW-1:0]                          next_row;
-  logic     [    Lanes-1:0]                          lane_we;
-  logic     [    Lanes-1:0][StoreRowW-1:0]           lane_row;
-  logic     [    Lanes-1:0][     RecW-1:0]           lane_sum;
+
+  // Write stage
+  logic                                              wr_valid_q;
+  logic                                              wr_last_q;
+  logic     [    Lanes-1:0]                          wr_we_q;
+  logic     [    Lanes-1:0][StoreRowW-1:0]           wr_row_q;
+  logic     [    Lanes-1:0][     RecW-1:0]           wr_old_q;
+  logic     [    Lanes-1:0][          7:0]           wr_llr_q;
 
   // Store
   logic     [StoreRows-1:0][    Lanes-1:0][RecW-1:0] value_q;
@@ -209,19 +218,36 @@ module cb_rrec
     end
   end
 
+  // Place each LLR of a response in its store lane. A beat covers up to 16
+  // consecutive positions, so it touches at most two rows, the second one
+  // wrapping at N.
+  assign first_lane = resp_pos_q[LaneW-1:0];
+  assign first_row  = resp_pos_q[PosW-1:LaneW];
+  assign next_row   = (first_row + 1'b1) & row_mask;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_offset[lane] = LaneW'(lane) - first_lane;
+      lane_row[lane] = (LaneW'(lane) >= first_lane) ? first_row : next_row;
+      lane_we[lane] = (LaneW + 1)'(lane_offset[lane]) < resp_count;
+    end
+  end
+
   // Register each beat, with the unused bytes of the last beat cleared
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_valid_q <= 1'b0;
-      acc_last_q  <= 1'b0;
-      acc_count_q <= '0;
-      acc_pos_q   <= '0;
+      acc_valid_q  <= 1'b0;
+      acc_last_q   <= 1'b0;
+      acc_we_q     <= '0;
+      acc_row_q    <= '0;
+      acc_offset_q <= '0;
     end else begin
       acc_valid_q <= gather_rvalid_i;
       acc_last_q  <= gather_rvalid_i && resp_last;
+      acc_we_q    <= gather_rvalid_i ? lane_we : '0;
       if (gather_rvalid_i) begin
-        acc_count_q <= resp_count;
-        acc_pos_q   <= resp_pos_q;
+        acc_row_q    <= lane_row;
+        acc_offset_q <= lane_offset;
       end
     end
   end
@@ -239,29 +265,40 @@ module cb_rrec
   assign gather_done_o      = acc_valid_q && acc_last_q;
   assign gather_done_slot_o = slot_q;
 
-  // Place each LLR in its store lane. A beat covers up to 16 consecutive
-  // positions, so it touches at most two rows, the second one wrapping at N.
-  assign first_lane         = acc_pos_q[LaneW-1:0];
-  assign first_row          = acc_pos_q[PosW-1:LaneW];
-  assign next_row           = (first_row + 1'b1) & row_mask;
+  // Read the old values and rotate the LLRs into their lanes. Two beats in a
+  // row never share a position because N is at least 32, so the write of one
+  // beat and the read of the next can overlap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+      wr_last_q  <= 1'b0;
+      wr_we_q    <= '0;
+      wr_row_q   <= '0;
+    end else begin
+      wr_valid_q <= acc_valid_q;
+      wr_last_q  <= acc_valid_q && acc_last_q;
+      wr_we_q    <= acc_we_q;
+      if (acc_valid_q) begin
+        wr_row_q <= acc_row_q;
+      end
+    end
+  end
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [LaneW-1:0] offset;
-      logic [ RecW-1:0] old_value;
-      offset = LaneW'(lane) - first_lane;
-      lane_row[lane] = (LaneW'(lane) >= first_lane) ? first_row : next_row;
-      lane_we[lane] = acc_valid_q && ((LaneW + 1)'(offset) < acc_count_q);
-      old_value = written_q[lane_row[lane]][lane] ? value_q[lane_row[lane]][lane] : '0;
-      lane_sum[lane] = old_value + {{(RecW - 8) {acc_llr_q[offset][7]}}, acc_llr_q[offset]};
+  always_ff @(posedge clk_i) begin
+    if (acc_valid_q) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        wr_old_q[lane] <= written_q[acc_row_q[lane]][lane] ? value_q[acc_row_q[lane]][lane] : '0;
+        wr_llr_q[lane] <= acc_llr_q[acc_offset_q[lane]];
+      end
     end
   end
 
   // Accumulate into the store
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (lane_we[lane]) begin
-        value_q[lane_row[lane]][lane] <= lane_sum[lane];
+      if (wr_we_q[lane]) begin
+        value_q[wr_row_q[lane]][lane] <= wr_old_q[lane]
+                                         + {{(RecW - 8) {wr_llr_q[lane][7]}}, wr_llr_q[lane]};
       end
     end
   end
@@ -273,8 +310,8 @@ module cb_rrec
       written_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (lane_we[lane]) begin
-          written_q[lane_row[lane]][lane] <= 1'b1;
+        if (wr_we_q[lane]) begin
+          written_q[wr_row_q[lane]][lane] <= 1'b1;
         end
       end
     end
@@ -285,12 +322,12 @@ module cb_rrec
       stored_q <= 1'b0;
     end else if (start_i) begin
       stored_q <= 1'b0;
-    end else if (acc_valid_q && acc_last_q) begin
+    end else if (wr_valid_q && wr_last_q) begin
       stored_q <= 1'b1;
     end
   end
 
-  assign busy_o   = req_active_q || resp_active_q || acc_valid_q;
+  assign busy_o   = req_active_q || resp_active_q || acc_valid_q || wr_valid_q;
   assign stored_o = stored_q;
 
   // Resolve positions that no LLR reached. They are punctured (0) or
@@ -341,6 +378,17 @@ module cb_rrec
   assign rd_data_o  = rd_data_q;
 
   // Handshake and sequence checks
+  function automatic logic no_shared_entry(
+      input logic [Lanes-1:0] write_we, input logic [Lanes-1:0][StoreRowW-1:0] write_row,
+      input logic [Lanes-1:0] read_we, input logic [Lanes-1:0][StoreRowW-1:0] read_row);
+    logic clear;
+    clear = 1'b1;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      clear &= !(write_we[lane] && read_we[lane] && (write_row[lane] == read_row[lane]));
+    end
+    return clear;
+  endfunction
+
   function automatic logic has_most_negative(input logic [LlrBeatW-1:0] beat);
     logic found;
     found = 1'b0;
@@ -359,6 +407,8 @@ module cb_rrec
   `CB_ASSERT(
       PunctureFitsN,
       start_i && (rm_mode_i != RM_REPETITION) |-> (LlrsPerUnit << al_log2_i) < (32'd1 << n_log2_i))
+  `CB_ASSERT(NoWriteReadOverlap, wr_valid_q && acc_valid_q |-> no_shared_entry(
+                                 wr_we_q, wr_row_q, acc_we_q, acc_row_q))
   `CB_ASSERT(RepetitionFitsValue, start_i |-> (LlrsPerUnit << al_log2_i) <= (32'd4 << n_log2_i))
   `CB_ASSERT(NoMostNegative, gather_rvalid_i |-> !has_most_negative(gather_rdata_i))
   `CB_ASSERT_KNOWN(RequestKnown, gather_req_o)

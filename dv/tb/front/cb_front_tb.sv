@@ -60,7 +60,7 @@ module cb_front_tb;
   logic [SetIdxW-1:0] forced_set;
   logic swap;
 
-  // Wires between the unit_count and to the models
+  // Wires between the units and to the models
   logic rrec_busy;
   logic stored;
   logic gather_req;
@@ -119,6 +119,7 @@ module cb_front_tb;
   int tcopy_writes[ImageRows];
   int gather_done_count;
   bit pair_live;
+  bit reset_released;
 
   // What the testbench believes each half of the table copy holds
   bit tag_valid[2];
@@ -377,7 +378,7 @@ module cb_front_tb;
     mode_count[rm_mode]++;
     n_count[n]++;
 
-    // Fill the candidate's unit_count
+    // Fill the candidate's units
     unit_count = 1 << al_log2;
     unit0 = $urandom_range(MaxSlotUnits - unit_count);
     slot = 1'($urandom_range(1));
@@ -481,8 +482,10 @@ module cb_front_tb;
     foreach (tcopy_writes[r]) tcopy_writes[r] = 0;
     gather_done_count = 0;
 
-    // Start both unit_count in one cycle, as the core does
-    @(negedge clk);
+    // Start both units in one cycle, as the core does. The pair after the
+    // reset starts in the first cycle out of reset.
+    if (!reset_released) @(negedge clk);
+    reset_released = 1'b0;
     pair_live = 1'b1;
     start = 1'b1;
     @(negedge clk);
@@ -496,6 +499,7 @@ module cb_front_tb;
       pair_live = 1'b0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
+      reset_released = 1'b1;
       tag_valid[0] = 1'b0;
       tag_valid[1] = 1'b0;
       return;
@@ -568,6 +572,7 @@ module cb_front_tb;
     force_set = 1'b0;
     forced_set = '0;
     pair_live = 1'b0;
+    reset_released = 1'b0;
     idle_half = 0;
     tag_valid = '{default: 1'b0};
     tag_bank = '{default: 0};
