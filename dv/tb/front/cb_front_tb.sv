@@ -134,6 +134,7 @@ module cb_front_tb;
   int n_count[10];
   int no_table_count;
   int skip_count;
+  int worst_cycles[5];
 
   cb_rrec u_rrec (
       .clk_i             (clk),
@@ -514,6 +515,8 @@ module cb_front_tb;
       end
     end
 
+    if (cycles > worst_cycles[al_log2]) worst_cycles[al_log2] = cycles;
+
     // Check the outcome
     checks++;
     if (no_table !== exp_no_table || int'(set) != exp_set) begin
@@ -561,6 +564,7 @@ module cb_front_tb;
     skip_count = 0;
     mode_count = '{default: 0};
     n_count = '{default: 0};
+    worst_cycles = '{default: 0};
     start = 1'b0;
     swap = 1'b0;
     slot = 1'b0;
@@ -603,6 +607,8 @@ module cb_front_tb;
         skip_count);
     $display("cb_front_tb: N 32 %0d, 64 %0d, 128 %0d, 256 %0d, 512 %0d", n_count[5], n_count[6],
              n_count[7], n_count[8], n_count[9]);
+    $display("cb_front_tb: worst front-end cycles by level 1, 2, 4, 8, 16: %0d %0d %0d %0d %0d",
+             worst_cycles[0], worst_cycles[1], worst_cycles[2], worst_cycles[3], worst_cycles[4]);
     if (errors != 0 || done_pairs != NumTests - 1) begin
       $fatal(1, "cb_front_tb: FAIL, %0d errors in %0d checks", errors, checks);
     end
