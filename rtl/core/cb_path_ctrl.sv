@@ -125,6 +125,7 @@ module cb_path_ctrl
   logic [StepW-1:0] step_d, step_q;
   logic [StepW-1:0] step_last_d, step_last_q;
   logic rank_ready_q;
+  logic [3:0] node_level_q;
   logic [7:0] info_next_d, info_next_q;
   logic [3:0] beta_level_d, beta_level_q;
 
@@ -571,6 +572,7 @@ module cb_path_ctrl
       step_q <= '0;
       step_last_q <= '0;
       rank_ready_q <= 1'b0;
+      node_level_q <= '0;
       info_next_q <= '0;
       beta_level_q <= '0;
       active_q <= '0;
@@ -591,6 +593,7 @@ module cb_path_ctrl
       op_g_q <= op_g_d;
       res_node_q <= op_valid_o && op_at_node;
       step_q <= step_d;
+      node_level_q <= level;
       step_last_q <= step_last_d;
       info_next_q <= info_next_d;
       beta_level_q <= beta_level_d;
@@ -646,7 +649,7 @@ module cb_path_ctrl
   assign op_level_o = op_level_q;
   assign op_chunk_o = op_chunk_q;
   assign path_active_o = active_q;
-  assign node_level_o = level;
+  assign node_level_o = node_level_q;
   assign sort_size_o = list_count_q;
   assign sort_valid_o = sort_go_q;
   assign cand_valid_o = cand_valid_q;
@@ -680,6 +683,7 @@ module cb_path_ctrl
   `CB_ASSERT(ctrl_fast_node_size,
              state_q == StResult && node_i.cls != NODE_RATE0 |-> level <= 4'(PosW))
   `CB_ASSERT(ctrl_list_size, start_i |-> list_size_i != LIST_NONE)
+  `CB_ASSERT(ctrl_node_level_settled, state_q == StResult |-> node_level_q == level)
   `CB_ASSERT(ctrl_done_pulse, done_o |=> !done_o && !busy_o)
   `CB_ASSERT(ctrl_nodes_present, start_i |-> num_nodes_i != '0)
 `endif
