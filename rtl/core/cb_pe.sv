@@ -39,7 +39,7 @@ module cb_pe
 
   logic               active_half_q;
   logic               res_valid_q;
-  logic [        3:0] parent_level;
+  logic [        3:0] last_level;
   logic               from_chan;
   logic [PeWidth-1:0] entry_mask;
   logic [FTableW-1:0] f_tbl;
@@ -66,10 +66,10 @@ module cb_pe
   assign res_valid_o = res_valid_q;
 
   // Decode the operation
-  assign parent_level = op_level_i + 4'd1;
-  assign from_chan = (parent_level == n_log2_i);
-  assign lane_write = {MaxL{op_valid_i}} & path_active_i;
-  assign mem_check = from_chan ? '0 : lane_write;
+  assign last_level  = n_log2_i - 4'd1;
+  assign from_chan   = (op_level_i == last_level);
+  assign lane_write  = {MaxL{op_valid_i}} & path_active_i;
+  assign mem_check   = from_chan ? '0 : lane_write;
 
   always_comb begin
     for (int unsigned entry = 0; entry < PeWidth; entry++) begin
@@ -84,7 +84,7 @@ module cb_pe
       .we_i         (tcopy_we_i),
       .row_i        (tcopy_row_i),
       .data_i       (tcopy_data_i),
-      .stage_i      (parent_level),
+      .level_i      (op_level_i),
       .mode3_o      (mode3_o),
       .metric_tbl_o (metric_tbl_o),
       .term_thr_o   (term_thr_o),
@@ -108,13 +108,15 @@ module cb_pe
   cb_pe_imem u_imem (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rd_level_i   (parent_level),
+      .level_i      (op_level_i),
       .chunk_i      (op_chunk_i),
       .rd_check_i   (mem_check),
+      .chan_sel_i   (from_chan),
+      .chan_a_i     (chan_a),
+      .chan_b_i     (chan_b),
       .a_o          (mem_a),
       .b_o          (mem_b),
       .wr_en_i      (lane_write),
-      .wr_level_i   (op_level_i),
       .wr_data_i    (lane_result),
       .ptr_reset_i  (ptr_reset_i),
       .fork_valid_i (fork_valid_i),
@@ -130,8 +132,8 @@ module cb_pe
         .f_tbl_i     (f_tbl),
         .g_tbl_i     (g_tbl),
         .entry_mask_i(entry_mask),
-        .a_i         (from_chan ? chan_a : mem_a[path]),
-        .b_i         (from_chan ? chan_b : mem_b[path]),
+        .a_i         (mem_a[path]),
+        .b_i         (mem_b[path]),
         .psum_i      (op_psum_i[path]),
         .load_i      (lane_write[path]),
         .result_o    (lane_result[path]),

@@ -5,22 +5,24 @@
 module cb_pe_imem
   import cb_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    // parent rows of the current operation
-    input  logic [     3:0]                           rd_level_i,
-    input  logic [     3:0]                           chunk_i,
-    input  logic [MaxL-1:0]                           rd_check_i,
-    output logic [MaxL-1:0][ PeWidth-1:0][IndexW-1:0] a_o,
-    output logic [MaxL-1:0][ PeWidth-1:0][IndexW-1:0] b_o,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // operation level, read one level up and written in place
+    input  logic [        3:0]                           level_i,
+    input  logic [        3:0]                           chunk_i,
+    input  logic [   MaxL-1:0]                           rd_check_i,
+    input  logic                                         chan_sel_i,
+    input  logic [PeWidth-1:0][  IndexW-1:0]             chan_a_i,
+    input  logic [PeWidth-1:0][  IndexW-1:0]             chan_b_i,
+    output logic [   MaxL-1:0][ PeWidth-1:0][IndexW-1:0] a_o,
+    output logic [   MaxL-1:0][ PeWidth-1:0][IndexW-1:0] b_o,
     // child rows into each path's own copy
-    input  logic [MaxL-1:0]                           wr_en_i,
-    input  logic [     3:0]                           wr_level_i,
-    input  logic [MaxL-1:0][ PeWidth-1:0][IndexW-1:0] wr_data_i,
+    input  logic [   MaxL-1:0]                           wr_en_i,
+    input  logic [   MaxL-1:0][ PeWidth-1:0][IndexW-1:0] wr_data_i,
     // pointers
-    input  logic                                      ptr_reset_i,
-    input  logic                                      fork_valid_i,
-    input  logic [MaxL-1:0][PathIdxW-1:0]             fork_parent_i
+    input  logic                                         ptr_reset_i,
+    input  logic                                         fork_valid_i,
+    input  logic [   MaxL-1:0][PathIdxW-1:0]             fork_parent_i
 );
 
   // Level 0 is only ever a result, so the memory holds levels 1 to 8
@@ -42,8 +44,8 @@ module cb_pe_imem
 
   // Decode levels
   for (genvar level = 1; level <= NumLevels; level++) begin : g_sel
-    assign rd_sel[level-1] = (rd_level_i == 4'(level));
-    assign wr_sel[level-1] = (wr_level_i == 4'(level));
+    assign rd_sel[level-1] = (level_i == 4'(level - 1));
+    assign wr_sel[level-1] = (level_i == 4'(level));
   end
 
   // Store one copy per path and level
@@ -95,27 +97,37 @@ module cb_pe_imem
       copy_a[copy] = '0;
       copy_b[copy] = '0;
       for (int unsigned level = 0; level < NumLevels; level++) begin
-        if (rd_sel[level]) begin
-          copy_a[copy] = level_a[copy][level];
-          copy_b[copy] = level_b[copy][level];
-        end
+        copy_a[copy] |= level_a[copy][level] & {$bits(row_t) {rd_sel[level]}};
+        copy_b[copy] |= level_b[copy][level] & {$bits(row_t) {rd_sel[level]}};
       end
     end
   end
 
-  // Follow each path's pointer
+  // Follow each path's pointer, or take the channel rows
   for (genvar path = 0; path < MaxL; path++) begin : g_read
+    logic [MaxL-1:0] copy_sel;
+
     always_comb begin
-      rd_ptr[path] = PathIdxW'(path);
+      rd_ptr[path] = '0;
       for (int unsigned level = 0; level < NumLevels; level++) begin
-        if (rd_sel[level]) begin
-          rd_ptr[path] = ptr_q[path][level];
-        end
+        rd_ptr[path] |= ptr_q[path][level] & {PathIdxW{rd_sel[level]}};
       end
     end
 
-    assign a_o[path] = copy_a[rd_ptr[path]];
-    assign b_o[path] = copy_b[rd_ptr[path]];
+    always_comb begin
+      for (int unsigned copy = 0; copy < MaxL; copy++) begin
+        copy_sel[copy] = !chan_sel_i && (rd_ptr[path] == PathIdxW'(copy));
+      end
+    end
+
+    always_comb begin
+      a_o[path] = chan_a_i & {$bits(row_t) {chan_sel_i}};
+      b_o[path] = chan_b_i & {$bits(row_t) {chan_sel_i}};
+      for (int unsigned copy = 0; copy < MaxL; copy++) begin
+        a_o[path] |= copy_a[copy] & {$bits(row_t) {copy_sel[copy]}};
+        b_o[path] |= copy_b[copy] & {$bits(row_t) {copy_sel[copy]}};
+      end
+    end
   end
 
   // Update pointers

@@ -4,47 +4,51 @@
 
 module cb_pe_lane
   import cb_pkg::*;
-(
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           op_g_i,
-    input  logic                           mode3_i,
-    input  logic [FTableW-1:0]             f_tbl_i,
-    input  logic [GTableW-1:0]             g_tbl_i,
-    input  logic [PeWidth-1:0]             entry_mask_i,
-    input  logic [PeWidth-1:0][IndexW-1:0] a_i,
-    input  logic [PeWidth-1:0][IndexW-1:0] b_i,
-    input  logic [PeWidth-1:0]             psum_i,
-    input  logic                           load_i,
-    output logic [PeWidth-1:0][IndexW-1:0] result_o,
-    output logic [PeWidth-1:0][IndexW-1:0] res_o
+#(
+    localparam int unsigned MagPairs = 1 << (2 * MagW)
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          op_g_i,
+    input  logic                                          mode3_i,
+    input  logic [MagPairs-1:0][    MagW-1:0]             f_tbl_i,
+    input  logic [         1:0][MagPairs-1:0][IndexW-1:0] g_tbl_i,
+    input  logic [ PeWidth-1:0]                           entry_mask_i,
+    input  logic [ PeWidth-1:0][  IndexW-1:0]             a_i,
+    input  logic [ PeWidth-1:0][  IndexW-1:0]             b_i,
+    input  logic [ PeWidth-1:0]                           psum_i,
+    input  logic                                          load_i,
+    output logic [ PeWidth-1:0][  IndexW-1:0]             result_o,
+    output logic [ PeWidth-1:0][  IndexW-1:0]             res_o
 );
 
-  localparam int unsigned FEntryW = FTableW / 64;
-  localparam int unsigned GEntryW = GTableW / 128;
   localparam logic [MagW-1:0] Mode3Max = MagW'(3);
 
   logic [PeWidth-1:0][IndexW-1:0] res_q;
 
   for (genvar pe = 0; pe < PeWidth; pe++) begin : g_pe
-    logic               a_sign;
-    logic               b_sign;
-    logic [ 2*MagW-1:0] mag_pair;
-    logic               agree;
-    logic [FEntryW-1:0] f_mag;
-    logic [GEntryW-1:0] g_entry;
-    logic               sign;
-    logic [   MagW-1:0] mag;
-    logic [   MagW-1:0] mag_clamped;
+    logic              a_sign;
+    logic              b_sign;
+    logic [2*MagW-1:0] mag_pair;
+    logic              agree;
+    logic [  MagW-1:0] f_mag;
+    logic [IndexW-1:0] g_differ;
+    logic [IndexW-1:0] g_agree;
+    logic [IndexW-1:0] g_entry;
+    logic              sign;
+    logic [  MagW-1:0] mag;
+    logic [  MagW-1:0] mag_clamped;
 
     assign a_sign = a_i[pe][IndexW-1];
     assign b_sign = b_i[pe][IndexW-1];
     assign mag_pair = {a_i[pe][MagW-1:0], b_i[pe][MagW-1:0]};
     assign agree = ((a_sign ^ psum_i[pe]) == b_sign);
 
-    // Look up both tables
-    assign f_mag = f_tbl_i[FEntryW*mag_pair+:FEntryW];
-    assign g_entry = g_tbl_i[GEntryW*{agree, mag_pair}+:GEntryW];
+    // Look up both g halves and let the sign agreement pick one late
+    assign f_mag = f_tbl_i[mag_pair];
+    assign g_differ = g_tbl_i[0][mag_pair];
+    assign g_agree = g_tbl_i[1][mag_pair];
+    assign g_entry = agree ? g_agree : g_differ;
 
     assign sign = op_g_i ? (b_sign ^ g_entry[IndexW-1]) : (a_sign ^ b_sign);
     assign mag = op_g_i ? g_entry[MagW-1:0] : f_mag;
@@ -63,6 +67,6 @@ module cb_pe_lane
   assign res_o = res_q;
 
   `CB_ASSERT_KNOWN(LoadKnown, load_i)
-  `CB_ASSERT_INIT(EntryWidths, (FEntryW == MagW) && (GEntryW == IndexW))
+  `CB_ASSERT_INIT(TableWidths, (MagPairs * MagW == FTableW) && (2 * MagPairs * IndexW == GTableW))
 
 endmodule

@@ -11,7 +11,7 @@ module cb_pe_tcopy
     input  logic                                        we_i,
     input  logic [     ImageRowW-1:0]                   row_i,
     input  logic [      AxiDataW-1:0]                   data_i,
-    input  logic [               3:0]                   stage_i,
+    input  logic [               3:0]                   level_i,
     output logic                                        mode3_o,
     output logic [               7:0][MetricEntryW-1:0] metric_tbl_o,
     output logic [NumCheckpoints-1:0][     MetricW-1:0] term_thr_o,
@@ -79,13 +79,11 @@ module cb_pe_tcopy
     assign term_thr_o[chk] = active_header[8*MetricEntryW+chk*MetricW+:MetricW];
   end
 
-  // Pick the stage of the current operation
+  // Pick the stage that produces the operation's level
   always_comb begin
     stage_table = '0;
     for (int unsigned stage = 0; stage < NumStages; stage++) begin
-      if (stage_i == 4'(stage + 1)) begin
-        stage_table = active_stages[stage];
-      end
+      stage_table |= active_stages[stage] & {StageTableW{level_i == 4'(stage)}};
     end
   end
 
