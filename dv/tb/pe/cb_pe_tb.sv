@@ -413,10 +413,13 @@ module cb_pe_tb;
 
     prepare_idle(image_mode3, keep_tables);
     idle($urandom_range(2));
+    // A write in the swap cycle lands in the half that becomes active
     next_swap = 1;
     n_log2 = 4'(code_log2);
     num_active = 1;
+    background_percent = 10;
     tick();
+    background_percent = 0;
     if ($urandom_range(1) == 1) begin
       next_ptr_reset = 1;
       tick();
