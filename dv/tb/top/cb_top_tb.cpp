@@ -1,0 +1,365 @@
+// Top-level testbench support: host memory, fills, frames, images and expected records
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "svdpi.h"
+
+#include "../../model/cbm/cbm.h"
+
+namespace {
+
+constexpr int kLlrsPerUnit = 108;
+constexpr int kBeatsPerUnit = 7;
+constexpr int kBeatBytes = 16;
+
+struct Frame {
+  int pbch;
+  int a_len;
+  int level;
+  int rnti;
+  int snr_class;
+  std::vector<uint8_t> payload;
+  std::vector<int8_t> llr;
+};
+
+struct Fill {
+  std::vector<int8_t> llr;
+  int units = 0;
+  int received_units = 0;
+};
+
+struct Job {
+  cbm_job_t words;
+  int fill = -1;
+};
+
+struct Snapshot {
+  int set_valid = 0;
+  uint16_t boundary[CBM_NUM_BOUNDARIES] = {};
+  std::vector<uint8_t> images = std::vector<uint8_t>(CBM_NUM_SETS * CBM_IMAGE_BYTES, 0);
+};
+
+std::map<uint64_t, std::vector<uint8_t>> g_memory;
+std::vector<Frame> g_frames;
+std::vector<std::vector<uint8_t>> g_images;
+std::map<int, Fill> g_fills;
+std::vector<Job> g_jobs;
+cbm_job_t g_staging;
+
+// Table store state that the tests know of
+std::vector<Snapshot> g_generations;
+int g_staged_image[CBM_NUM_SETS];
+uint16_t g_shadow[CBM_NUM_BOUNDARIES];
+
+uint64_t g_rng = 1;
+
+uint32_t next_random() {
+  g_rng ^= g_rng << 13;
+  g_rng ^= g_rng >> 7;
+  g_rng ^= g_rng << 17;
+  return static_cast<uint32_t>(g_rng >> 11);
+}
+
+void put_beat(svBitVecVal *out, const uint8_t *bytes) {
+  for (int w = 0; w < 4; w++) {
+    out[w] = static_cast<svBitVecVal>(bytes[4 * w]) |
+             (static_cast<svBitVecVal>(bytes[4 * w + 1]) << 8) |
+             (static_cast<svBitVecVal>(bytes[4 * w + 2]) << 16) |
+             (static_cast<svBitVecVal>(bytes[4 * w + 3]) << 24);
+  }
+}
+
+void get_beat(const svBitVecVal *in, uint8_t *bytes) {
+  for (int w = 0; w < 4; w++)
+    for (int b = 0; b < 4; b++) bytes[4 * w + b] = static_cast<uint8_t>(in[w] >> (8 * b));
+}
+
+Fill *find_fill(int id) {
+  auto it = g_fills.find(id);
+  return it == g_fills.end() ? nullptr : &it->second;
+}
+
+void reset_tables() {
+  g_generations.assign(1, Snapshot());
+  for (int s = 0; s < CBM_NUM_SETS; s++) g_staged_image[s] = -1;
+  std::memset(g_shadow, 0, sizeof(g_shadow));
+}
+
+}  // namespace
+
+extern "C" {
+
+void tb_seed(int seed) { g_rng = 0x9E3779B97F4A7C15ull ^ static_cast<uint64_t>(seed); }
+
+// Host memory, 16-byte beats
+
+void tb_mem_clear() { g_memory.clear(); }
+
+void tb_mem_write(long long addr, const svBitVecVal *data) {
+  std::vector<uint8_t> &beat = g_memory[static_cast<uint64_t>(addr) >> 4];
+  beat.resize(kBeatBytes);
+  get_beat(data, beat.data());
+}
+
+void tb_mem_read(long long addr, svBitVecVal *data) {
+  static const uint8_t empty[kBeatBytes] = {};
+  auto it = g_memory.find(static_cast<uint64_t>(addr) >> 4);
+  put_beat(data, it == g_memory.end() ? empty : it->second.data());
+}
+
+// Frames written by the frame script
+
+int tb_frames_load(const char *path) {
+  FILE *file = std::fopen(path, "r");
+  if (!file) return -1;
+  g_frames.clear();
+  char kind[16];
+  Frame frame;
+  while (std::fscanf(file, "%15s %d %d %x %d", kind, &frame.a_len, &frame.level, &frame.rnti,
+                     &frame.snr_class) == 5) {
+    frame.pbch = std::strcmp(kind, "pbch") == 0;
+    char bits[256];
+    if (std::fscanf(file, "%255s", bits) != 1) break;
+    frame.payload.clear();
+    for (const char *c = bits; *c; c++) frame.payload.push_back(*c == '1');
+    int e = kLlrsPerUnit * frame.level;
+    frame.llr.assign(e, 0);
+    for (int k = 0; k < e; k++) {
+      int value;
+      if (std::fscanf(file, "%d", &value) != 1) {
+        std::fclose(file);
+        return -1;
+      }
+      frame.llr[k] = static_cast<int8_t>(value);
+    }
+    g_frames.push_back(frame);
+  }
+  std::fclose(file);
+  return static_cast<int>(g_frames.size());
+}
+
+// Index of the nth frame that fits, or -1
+int tb_frame_find(int pbch, int a_len, int level, int snr_class, int nth) {
+  for (size_t i = 0; i < g_frames.size(); i++) {
+    const Frame &frame = g_frames[i];
+    if (frame.pbch != pbch || frame.level != level || frame.snr_class != snr_class) continue;
+    if (!pbch && frame.a_len != a_len) continue;
+    if (nth-- == 0) return static_cast<int>(i);
+  }
+  return -1;
+}
+
+int tb_frame_count() { return static_cast<int>(g_frames.size()); }
+int tb_frame_level(int index) { return g_frames.at(index).level; }
+int tb_frame_a_len(int index) { return g_frames.at(index).a_len; }
+int tb_frame_pbch(int index) { return g_frames.at(index).pbch; }
+int tb_frame_rnti(int index) { return g_frames.at(index).rnti; }
+int tb_frame_snr(int index) { return g_frames.at(index).snr_class; }
+
+// Table images
+
+int tb_image_load(const char *path) {
+  FILE *file = std::fopen(path, "rb");
+  if (!file) return -1;
+  std::vector<uint8_t> image(CBM_IMAGE_BYTES);
+  size_t got = std::fread(image.data(), 1, image.size(), file);
+  std::fclose(file);
+  if (got != image.size()) return -1;
+  g_images.push_back(image);
+  return static_cast<int>(g_images.size()) - 1;
+}
+
+// Copy of an image with one payload bit flipped, so that its CRC-32 fails
+int tb_image_corrupt(int id, int bit) {
+  std::vector<uint8_t> image = g_images.at(id);
+  bit %= 1008 * 8;
+  image[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+  g_images.push_back(image);
+  return static_cast<int>(g_images.size()) - 1;
+}
+
+int tb_image_crc_ok(int id) { return cbm_image_check(g_images.at(id).data()); }
+
+void tb_image_place(int id, long long addr) {
+  const std::vector<uint8_t> &image = g_images.at(id);
+  for (int beat = 0; beat < CBM_IMAGE_BYTES / kBeatBytes; beat++) {
+    std::vector<uint8_t> &row = g_memory[(static_cast<uint64_t>(addr) >> 4) + beat];
+    row.assign(image.begin() + kBeatBytes * beat, image.begin() + kBeatBytes * (beat + 1));
+  }
+}
+
+// LLR fills
+
+// Pattern: 0 zero, 1 uniform over -128..127, 2 saturated, 3 small magnitudes, 4 scaled noise
+void tb_fill_new(int id, int units, int pattern, int scale) {
+  Fill &fill = g_fills[id];
+  fill.units = units;
+  fill.received_units = units;
+  fill.llr.assign(static_cast<size_t>(units) * kLlrsPerUnit, 0);
+  for (int8_t &value : fill.llr) {
+    uint32_t r = next_random();
+    switch (pattern) {
+      case 1:
+        value = static_cast<int8_t>(r & 0xFF);
+        break;
+      case 2:
+        value = (r & 1) ? 127 : ((r & 2) ? -128 : -127);
+        break;
+      case 3:
+        value = static_cast<int8_t>(static_cast<int>(r % 17) - 8);
+        break;
+      case 4: {
+        int sum = 0;
+        for (int i = 0; i < 4; i++) sum += static_cast<int>((next_random() & 0xFF)) - 128;
+        int scaled = sum * scale / 64;
+        value = static_cast<int8_t>(scaled > 127 ? 127 : (scaled < -127 ? -127 : scaled));
+        break;
+      }
+      default:
+        value = 0;
+        break;
+    }
+  }
+}
+
+// Place a frame at a unit, with its LLRs scaled by scale/16 and saturated
+int tb_fill_frame(int id, int first_unit, int frame_index, int scale) {
+  Fill *fill = find_fill(id);
+  if (!fill || frame_index < 0 || frame_index >= static_cast<int>(g_frames.size())) return -1;
+  const Frame &frame = g_frames[frame_index];
+  if (first_unit + frame.level > fill->units) return -1;
+  for (size_t k = 0; k < frame.llr.size(); k++) {
+    int value = frame.llr[k] * scale / 16;
+    value = value > 127 ? 127 : (value < -127 ? -127 : value);
+    fill->llr[static_cast<size_t>(first_unit) * kLlrsPerUnit + k] = static_cast<int8_t>(value);
+  }
+  return 0;
+}
+
+void tb_fill_set_llr(int id, int index, int value) {
+  Fill *fill = find_fill(id);
+  if (fill && index >= 0 && index < static_cast<int>(fill->llr.size()))
+    fill->llr[index] = static_cast<int8_t>(value);
+}
+
+// Beat of a unit, bytes past LLR 107 filled with noise that the block must ignore
+void tb_fill_beat(int id, int unit, int beat, svBitVecVal *data) {
+  uint8_t bytes[kBeatBytes];
+  Fill *fill = find_fill(id);
+  for (int i = 0; i < kBeatBytes; i++) {
+    int index = 16 * beat + i;
+    if (fill && unit < fill->units && index < kLlrsPerUnit)
+      bytes[i] = static_cast<uint8_t>(fill->llr[static_cast<size_t>(unit) * kLlrsPerUnit + index]);
+    else
+      bytes[i] = static_cast<uint8_t>(next_random());
+  }
+  put_beat(data, bytes);
+}
+
+void tb_fill_received(int id, int units) {
+  Fill *fill = find_fill(id);
+  if (fill) fill->received_units = units;
+}
+
+void tb_fill_drop_all() { g_fills.clear(); }
+
+// Staging window mirror and jobs
+
+void tb_staging_clear() { std::memset(&g_staging, 0, sizeof(g_staging)); }
+
+void tb_staging_write(int offset, int value) {
+  uint32_t word = static_cast<uint32_t>(value);
+  if (offset == 0x000)
+    g_staging.header0 = word;
+  else if (offset == 0x004)
+    g_staging.header1 = word;
+  else if (offset >= 0x010 && offset < 0x020)
+    g_staging.size[(offset - 0x010) / 4] = word;
+  else if (offset >= 0x020 && offset < 0x040)
+    g_staging.rnti[(offset - 0x020) / 4] = word;
+  else if (offset >= 0x400 && offset < 0x800)
+    g_staging.cand[(offset - 0x400) / 4] = word;
+}
+
+int tb_staging_pairs() { return cbm_job_pairs(&g_staging); }
+
+int tb_job_post(int fill) {
+  Job job;
+  job.words = g_staging;
+  job.fill = fill;
+  g_jobs.push_back(job);
+  return static_cast<int>(g_jobs.size()) - 1;
+}
+
+int tb_job_pairs(int job) { return cbm_job_pairs(&g_jobs.at(job).words); }
+int tb_job_tag(int job) { return g_jobs.at(job).words.header0 & 0xFFFF; }
+
+// Table store model, one snapshot per generation
+
+void tb_tbl_reset() { reset_tables(); }
+
+void tb_tbl_stage(int set, int image) { g_staged_image[set & 0xF] = image; }
+
+void tb_tbl_shadow(int boundary, int value) {
+  if (boundary >= 1 && boundary <= CBM_NUM_BOUNDARIES)
+    g_shadow[boundary - 1] = static_cast<uint16_t>(value & 0xFFF);
+}
+
+int tb_tbl_commit(int mask) {
+  if (g_generations.empty()) reset_tables();
+  Snapshot next = g_generations.back();
+  for (int s = 0; s < CBM_NUM_SETS; s++) {
+    if (!((mask >> s) & 1) || g_staged_image[s] < 0) continue;
+    const std::vector<uint8_t> &image = g_images.at(g_staged_image[s]);
+    std::memcpy(next.images.data() + s * CBM_IMAGE_BYTES, image.data(), CBM_IMAGE_BYTES);
+    next.set_valid |= 1 << s;
+    g_staged_image[s] = -1;
+  }
+  std::memcpy(next.boundary, g_shadow, sizeof(g_shadow));
+  g_generations.push_back(next);
+  return static_cast<int>(g_generations.size()) - 1;
+}
+
+int tb_tbl_generation() { return static_cast<int>(g_generations.size()) - 1; }
+int tb_tbl_set_valid() { return g_generations.empty() ? 0 : g_generations.back().set_valid; }
+
+// Expected record of one pair at a generation; returns its status, or -1
+int tb_expect(int job_index, int pair, int generation, svBitVecVal *record) {
+  uint8_t bytes[CBM_RECORD_BYTES];
+  std::memset(record, 0, CBM_RECORD_BYTES);
+  if (job_index < 0 || job_index >= static_cast<int>(g_jobs.size())) return -1;
+  if (generation < 0 || generation >= static_cast<int>(g_generations.size())) return -1;
+  const Job &job = g_jobs[job_index];
+  const Fill *fill = find_fill(job.fill);
+  if (!fill) return -1;
+  const Snapshot &state = g_generations[generation];
+  cbm_snapshot_t snapshot;
+  snapshot.generation = generation;
+  snapshot.set_valid = state.set_valid;
+  std::memcpy(snapshot.boundary, state.boundary, sizeof(snapshot.boundary));
+  snapshot.images = state.images.data();
+  int status = cbm_pair_record(&job.words, pair, fill->llr.data(), fill->received_units,
+                               &snapshot, bytes);
+  if (status < 0) return -1;
+  for (int w = 0; w < CBM_RECORD_BYTES / 4; w++)
+    record[w] = static_cast<svBitVecVal>(bytes[4 * w]) |
+                (static_cast<svBitVecVal>(bytes[4 * w + 1]) << 8) |
+                (static_cast<svBitVecVal>(bytes[4 * w + 2]) << 16) |
+                (static_cast<svBitVecVal>(bytes[4 * w + 3]) << 24);
+  return status;
+}
+
+void tb_model_reset() {
+  g_jobs.clear();
+  g_fills.clear();
+  tb_staging_clear();
+  reset_tables();
+}
+
+}  // extern "C"
