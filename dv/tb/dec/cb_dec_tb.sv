@@ -8,6 +8,7 @@ module cb_dec_tb;
   localparam int unsigned TimeoutCycles = 5000;
   localparam int unsigned FullCycleLimit = 1500;
   localparam int unsigned RandomCases = 40;
+  localparam int UnlistedRnti = -2;
 
   import "DPI-C" function void dec_model_image_byte(
     input int index,
@@ -49,6 +50,7 @@ module cb_dec_tb;
     int flip_percent;
     int weak_percent;
     string image;
+    int stop_scale;
   } case_t;
 
   logic clk;
@@ -124,7 +126,7 @@ module cb_dec_tb;
   end
 
   // Read a committed table image and hand it to the model
-  task automatic load_image(input string name);
+  task automatic load_image(input string name, input int stop_scale);
     int fd;
     int count;
     string path;
@@ -137,6 +139,13 @@ module cb_dec_tb;
     $fclose(fd);
     if (count != 1024) begin
       $fatal(1, "cb_dec_tb: %s holds %0d bytes", path, count);
+    end
+    // Set the three checkpoint thresholds to scale, 2 scale and 4 scale
+    if (stop_scale != 0) begin
+      for (int c = 0; c < NumCheckpoints; c++) begin
+        image[22+2*c] = 8'((stop_scale << c) & 'hff);
+        image[23+2*c] = 8'((stop_scale << c) >> 8);
+      end
     end
     foreach (image[i]) dec_model_image_byte(i, image[i]);
   endtask
@@ -186,6 +195,8 @@ module cb_dec_tb;
     crc = crc24(c.a_len, c.pbch, sent_payload);
     if (!c.pbch && rnti_pick >= 0) begin
       crc[15:0] = crc[15:0] ^ rnti[rnti_pick];
+    end else if (!c.pbch && rnti_pick == UnlistedRnti) begin
+      crc[15:0] = crc[15:0] ^ RntiW'(rnti[0] + 16'd1);
     end
     block = '0;
     for (int j = 0; j < c.a_len; j++) block[j] = sent_payload[j];
@@ -258,7 +269,7 @@ module cb_dec_tb;
     k  = dec_model_code(c.a_len, c.pbch, al);
     if (k < 0) $fatal(1, "cb_dec_tb: %s is not a valid pair", c.name);
     n = 1 << dec_model_n_log2();
-    load_image(c.image);
+    load_image(c.image, c.stop_scale);
     for (int r = 0; r < MaxRntis; r++) begin
       rnti[r] = RntiW'($urandom);
       dec_model_rnti(r, int'(rnti[r]));
@@ -314,7 +325,7 @@ module cb_dec_tb;
              (payload === want_payload) ? "matches" : "differs");
       errors++;
     end
-    if (c.flip_percent == 0 && c.weak_percent == 0 &&
+    if (c.flip_percent == 0 && c.weak_percent == 0 && (c.pbch || rnti_pick >= 0) &&
         (status != STATUS_OK || payload !== sent_payload)) begin
       $error("cb_dec_tb: %s lost a noiseless codeword", c.name);
       errors++;
@@ -330,14 +341,14 @@ module cb_dec_tb;
     static
     case_t
     cases[$] = '{
-        '{"dci140-l8", 140, 0, 2, 8, 2, 0, 0, "uniform4_08.bin"},
-        '{"dci140-l8-ib", 140, 0, 3, 8, 3, 2, 10, "ib4_06.bin"},
-        '{"dci40-l4", 40, 0, 1, 4, 1, 0, 0, "uniform4_05.bin"},
-        '{"dci12-l2", 12, 0, 0, 2, 8, 1, 10, "uniform4_03.bin"},
-        '{"dci60-l8-noisy", 60, 0, 2, 8, 4, 8, 20, "ib4_04.bin"},
-        '{"pbch-l8", 32, 1, 3, 8, 1, 2, 10, "uniform4_08.bin"},
-        '{"dci24-l8-3bit", 24, 0, 1, 8, 2, 3, 10, "uniform3_06.bin"},
-        '{"dci100-l4-noisy", 100, 0, 3, 4, 2, 10, 30, "ib4_02.bin"}
+        '{"dci140-l8", 140, 0, 2, 8, 2, 0, 0, "uniform4_08.bin", 0},
+        '{"dci140-l8-ib", 140, 0, 3, 8, 3, 2, 10, "ib4_06.bin", 0},
+        '{"dci40-l4", 40, 0, 1, 4, 1, 0, 0, "uniform4_05.bin", 0},
+        '{"dci12-l2", 12, 0, 0, 2, 8, 1, 10, "uniform4_03.bin", 0},
+        '{"dci60-l8-noisy", 60, 0, 2, 8, 4, 8, 20, "ib4_04.bin", 0},
+        '{"pbch-l8", 32, 1, 3, 8, 1, 2, 10, "uniform4_08.bin", 0},
+        '{"dci24-l8-3bit", 24, 0, 1, 8, 2, 3, 10, "uniform3_06.bin", 0},
+        '{"dci100-l4-noisy", 100, 0, 3, 4, 2, 10, 30, "ib4_02.bin", 0}
     };
     errors = 0;
     decodes = 0;
@@ -367,8 +378,24 @@ module cb_dec_tb;
     // Noise-only channels that end early or fail the CRC
     for (int i = 0; i < 6; i++) begin
       case_t noise;
-      noise = '{"noise-l8", 140, 0, 2, 8, 2, 50, 50, "uniform4_08.bin"};
+      noise = '{"noise-l8", 140, 0, 2, 8, 2, 50, 50, "uniform4_08.bin", 0};
       run_case(noise, -1);
+    end
+
+    // Path-metric checkpoints and an RNTI outside the list
+    for (int i = 0; i < 6; i++) begin
+      case_t stop;
+      stop = '{"checkpoint-l8", 140, 0, 2, 8, 2, 20, 40, "uniform4_08.bin", 40 + 40 * i};
+      run_case(stop, -1);
+    end
+    begin
+      case_t unlisted;
+      unlisted = '{"unlisted-rnti", 64, 0, 2, 4, 1, 0, 0, "uniform4_08.bin", 0};
+      run_case(unlisted, UnlistedRnti);
+      if (status != STATUS_CRC_FAIL) begin
+        $error("cb_dec_tb: a codeword masked with an unlisted RNTI passed");
+        errors++;
+      end
     end
 
     // Random codes, list sizes and noise
@@ -389,6 +416,8 @@ module cb_dec_tb;
       random_case.rnti_count = $urandom_range(1, 8);
       random_case.flip_percent = $urandom_range(12);
       random_case.weak_percent = $urandom_range(40);
+      if ($urandom_range(9) == 0) random_case.flip_percent = 50;
+      random_case.stop_scale = ($urandom_range(3) == 0) ? $urandom_range(20, 400) : 0;
       random_case.image = $sformatf("%s_%02d.bin", ($urandom_range(1) == 1) ? "ib4" : "uniform4",
                                     $urandom_range(15));
       run_case(random_case, $urandom_range(random_case.rnti_count) - 1);
