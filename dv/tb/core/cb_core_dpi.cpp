@@ -61,6 +61,7 @@ int g_failures = 0;
 int g_checked = 0;
 std::map<std::string, Stats> g_cycles;
 std::map<std::string, int> g_statuses;
+std::map<std::string, int> g_coverage;
 
 const char *kStatusNames[] = {"ok", "crc-fail", "early-term", "invalid", "no-table", "aborted", "skipped"};
 
@@ -83,6 +84,17 @@ void expect(Pair &pair, uint8_t bank[][CBM_IMAGE_BYTES], int8_t slot[][kSlotUnit
                       pair.forced_set, &pair.expected);
   int index = pair.expected.rnti_index;
   pair.rnti_value = index < pair.rnti_count ? pair.rnti[index] : 0;
+
+  // Count the code, list size and index width that the pair exercises
+  int n_log2 = 0;
+  int mode = 0;
+  static const char *mode_names[] = {"repetition", "puncturing", "shortening"};
+  cbm_code_params(pair.a_len, pair.pbch, 1 << pair.al_log2, &n_log2, &mode, nullptr, nullptr);
+  int width = (bank[pair.snap.set_bank[pair.expected.set]][0] & 1) ? 3 : 4;
+  char key[96];
+  std::snprintf(key, sizeof(key), "N=%d %s L=%d %d-bit", 1 << n_log2, mode_names[mode],
+                list_sizes[pair.list_code], width);
+  if (pair.expected.status != CBM_STATUS_NO_TABLE) g_coverage[key]++;
 }
 
 void describe(const Pair &pair) {
@@ -241,7 +253,7 @@ int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int met
 
   // Cycle statistics of decoded pairs
   if (want.status <= CBM_STATUS_EARLY_TERM) {
-    std::string key = pair.kind == "budget" ? "budget" : pair.kind == "noise" ? "noise" : "other";
+    std::string key = pair.kind.compare(0, 6, "budget") == 0 || pair.kind == "noise" ? pair.kind : "other";
     Stats &stats = g_cycles[key];
     stats.count++;
     stats.total += cycles;
@@ -275,6 +287,8 @@ int cbm_tb_summary(int budget) {
   std::printf("cbm_tb: statuses:");
   for (const auto &entry : g_statuses) std::printf(" %s %d", entry.first.c_str(), entry.second);
   std::printf("\n");
+  for (const auto &entry : g_coverage)
+    std::printf("cbm_tb: %4d pairs with %s\n", entry.second, entry.first.c_str());
   for (const auto &entry : g_cycles) {
     const Stats &stats = entry.second;
     std::printf("cbm_tb: cycles of %s decodes: %d pairs, mean %.0f, worst %d\n", entry.first.c_str(),
@@ -290,6 +304,15 @@ int cbm_tb_summary(int budget) {
     std::printf("cbm_tb: full decode N=512 K=164 L=8 worst %d cycles, target %d: %s\n",
                 found->second.worst, budget, met ? "met" : "MISSED");
     if (!met) failures++;
+
+    // Noise-only decodes of the same code, as a share of full decodes
+    auto noise = g_cycles.find("budget-noise");
+    if (noise != g_cycles.end() && noise->second.count > 0 && found->second.total > 0) {
+      double full = static_cast<double>(found->second.total) / found->second.count;
+      double share = static_cast<double>(noise->second.total) / noise->second.count / full;
+      std::printf("cbm_tb: noise-only decodes of the same code average %.0f%% of a full decode\n",
+                  100.0 * share);
+    }
   }
   return failures;
 }

@@ -118,14 +118,15 @@ def random_phase(rng, writer, slot, pair_budget, list_sizes, budget_only=False):
     while len(fill) // 108 < SLOT_UNITS and len(pairs) < pair_budget:
         if budget_only:
             a, level, pbch = 140, int(rng.choice((8, 16))), False
-            kind = "budget"
+            kind = "budget" if len(pairs) % 2 == 0 else "budget-noise"
         else:
             a, level, pbch = codes[int(rng.integers(0, len(codes)))]
             kind = KINDS[int(rng.integers(0, len(KINDS)))]
         if len(fill) // 108 + level > SLOT_UNITS:
             break
         rnti = int(rng.integers(0, 0x10000))
-        llrs = candidate_llrs(rng, "clean" if kind == "budget" else kind, a, level, pbch, rnti)
+        source = {"budget": "clean", "budget-noise": "noise"}.get(kind, kind)
+        llrs = candidate_llrs(rng, source, a, level, pbch, rnti)
         first_unit = len(fill) // 108
         fill.extend(int(v) for v in llrs)
 
@@ -161,7 +162,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--pairs", type=int, default=300)
-    parser.add_argument("--budget-pairs", type=int, default=16, help="N = 512, K = 164, L = 8")
+    parser.add_argument("--budget-pairs", type=int, default=24, help="N = 512, K = 164, L = 8")
     parser.add_argument("--output", required=True)
     args = parser.parse_args(argv)
 
