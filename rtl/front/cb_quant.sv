@@ -443,18 +443,18 @@ module cb_quant
 
   // Count the thresholds that the magnitude reaches
   function automatic logic [IndexW-1:0] quantize(
-      input logic [RecW-1:0] value, input logic mode3,
-      input logic [NumThresholds-1:0][ThresholdW-1:0] threshold);
-    logic [RecW-1:0] magnitude;
-    logic [MagW-1:0] count;
-    magnitude = value[RecW-1] ? RecW'(-$signed(value)) : value;
-    count = '0;
+      input logic [RecW-1:0] value, input logic three_bit,
+      input logic [NumThresholds-1:0][ThresholdW-1:0] limit);
+    logic [RecW-1:0] value_magnitude;
+    logic [MagW-1:0] reached;
+    value_magnitude = value[RecW-1] ? RecW'(-$signed(value)) : value;
+    reached = '0;
     for (int unsigned t = 0; t < NumThresholds; t++) begin
-      if ((!mode3 || (t < Mode3Thresholds)) && (ThresholdW'(magnitude) >= threshold[t])) begin
-        count += 1'b1;
+      if ((!three_bit || (t < Mode3Thresholds)) && (ThresholdW'(value_magnitude) >= limit[t])) begin
+        reached += 1'b1;
       end
     end
-    return {value[RecW-1], count};
+    return {value[RecW-1], reached};
   endfunction
 
   // Handshake and sequence checks
