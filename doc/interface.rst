@@ -494,7 +494,7 @@ Bit i of a record is bit (i mod 8) of byte floor(i/8), so bits 0 to 127 are the 
 
 Records that were not decoded report a metric, cycle count and payload of 0, and the RNTI index 0xF. No-table records carry the chosen set and the snapshot's generation.
 
-The block writes up to eight records per burst (two beats each). It keeps an issue index, which advances when a burst's address is accepted, and sends a burst of n records only while ``issue - RING_RD + n <= 2^RING_SIZE`` (modulo 2^16). A burst never crosses the end of the ring or a 4 KB boundary. ``RING_WR`` advances by n when the burst's write response arrives. A response other than OKAY sets ``IRQ_STATUS.WRITE_ERROR`` and ``ERR_DETAIL.WRITE_RESP``, and the records still count as written. ``JOB_DONE`` is set when the response for the last record of a job arrives, and ``JOBS_DONE`` counts it. ``RING_THRESH`` is 1 while ``RING_THRESH`` is not 0 and ``RING_WR - RING_RD`` (modulo 2^16) is at least it, so that a host can drain a ring that is smaller than a job.
+The block writes up to eight records per burst (two beats each). It keeps an issue index, which advances when a burst's address is accepted, and sends a burst of n records only while ``issue - RING_RD + n <= 2^RING_SIZE`` (modulo 2^16). A burst never crosses the end of the ring or a 4 KB boundary, and never holds records of two jobs. ``RING_WR`` advances by n when the burst's write response arrives. A response other than OKAY sets ``IRQ_STATUS.WRITE_ERROR`` and ``ERR_DETAIL.WRITE_RESP``, and the records still count as written. ``JOB_DONE`` is set when the response for the last record of a job arrives, and ``JOBS_DONE`` counts it. ``RING_THRESH`` is 1 while ``RING_THRESH`` is not 0 and ``RING_WR - RING_RD`` (modulo 2^16) is at least it, so that a host can drain a ring that is smaller than a job.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while no record is pending (``STATUS`` bit 10 clear), and a write at any other time gets SLVERR and is ignored. A write of ``RING_SIZE`` with a value outside 3 to 15 gets SLVERR and is ignored. An accepted write of ``RING_SIZE`` sets ``RING_WR``, ``RING_RD`` and the issue index to 0. A write of ``RING_RD`` takes effect at once, and a burst whose space check already passed is not recalled.
 

@@ -137,6 +137,7 @@ package cb_pkg;
     logic [1:0]                                size_idx;
     list_e                                     list_size;
     logic                                      pbch;
+    // A' of the decoder algorithm, 32 for PBCH
     logic [7:0]                                a_len;
     logic [2:0]                                al_log2;
     logic [UnitW-1:0]                          first_unit;
