@@ -326,6 +326,11 @@ int tb_tbl_commit(int mask) {
   return static_cast<int>(g_generations.size()) - 1;
 }
 
+int tb_tbl_boundary(int boundary) {
+  if (g_generations.empty() || boundary < 1 || boundary > CBM_NUM_BOUNDARIES) return 0;
+  return g_generations.back().boundary[boundary - 1];
+}
+
 int tb_tbl_generation() { return static_cast<int>(g_generations.size()) - 1; }
 int tb_tbl_set_valid() { return g_generations.empty() ? 0 : g_generations.back().set_valid; }
 

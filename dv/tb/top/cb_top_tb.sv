@@ -102,6 +102,8 @@ module cb_top_tb;
   import "DPI-C" function void tb_tbl_shadow(input int boundary, input int value);
   import "DPI-C" function int tb_tbl_commit(input int mask);
   import "DPI-C" function int tb_tbl_generation();
+  import "DPI-C" function int tb_tbl_set_valid();
+  import "DPI-C" function int tb_tbl_boundary(input int boundary);
   import "DPI-C" function int tb_expect(input int job, input int pair, input int generation,
                                         output bit [255:0] record);
   import "DPI-C" function void tb_model_reset();
@@ -634,7 +636,7 @@ module cb_top_tb;
     mask = ((256'd1 << width) - 1) << low;
     if ((got & mask) != (want & mask)) begin
       mismatches++;
-      fail($sformatf("  field %s: got %h, expected %h", name, (got & mask) >> low,
+      fail($sformatf("  field %s: got %0h, expected %0h", name, (got & mask) >> low,
                      (want & mask) >> low));
     end
   endfunction
@@ -838,6 +840,7 @@ module cb_top_tb;
     idle_cycles(50);
     reg_check(RegRingWr, 32'(host_rd), 32'hFFFF);
     reg_check(RegJobsDone, jobs_accepted, 32'hFFFF);
+    reg_check(RegStatus, 32'h0, 32'h670);
   endtask
 
   // Table images
@@ -893,7 +896,8 @@ module cb_top_tb;
     poll(RegTblStatus, 32'h1, 32'h0);
     reg_read(RegTblStatus, status);
     if (expect_bit == 0) begin
-      if (status[4:0] != 5'b00010) fail($sformatf("load of set %0d: TBL_STATUS %h", set, status));
+      if (status[4:0] != 5'b00010 || !status[16 + set])
+        fail($sformatf("load of set %0d: TBL_STATUS %h", set, status));
       tb_tbl_stage(set, image);
       loads_done++;
     end else if (status[expect_bit] != 1'b1 || status[1]) begin
@@ -913,6 +917,34 @@ module cb_top_tb;
     reg_write(RegTblCommit, 32'(mask));
   endtask
 
+  // Generation, loaded sets, distinct banks and active boundaries against the model
+  task automatic check_table_registers();
+    logic [31:0] data;
+    int set_valid;
+    bit [19:0] banks;
+    set_valid = tb_tbl_set_valid();
+    reg_check(RegTblGen, 32'(tb_tbl_generation()), 32'hFFFF);
+    reg_check(RegTblLoaded, 32'(set_valid), 32'hFFFF);
+    banks = '0;
+    for (int w = 0; w < 4; w++) begin
+      reg_read(RegSetMap + 16'(4 * w), data);
+      for (int i = 0; i < 4; i++) begin
+        logic [7:0] entry;
+        entry = data[8 * i +: 8];
+        if (entry[7] != 1'((set_valid >> (4 * w + i)) & 1))
+          fail($sformatf("SET_MAP of set %0d reads %h", 4 * w + i, entry));
+        if (entry[7]) begin
+          if (entry[4:0] >= 20 || banks[entry[4:0]])
+            fail($sformatf("set %0d maps to bank %0d, out of range or shared", 4 * w + i,
+                           entry[4:0]));
+          else banks[entry[4:0]] = 1'b1;
+        end
+      end
+    end
+    for (int b = 1; b <= 15; b++)
+      reg_check(RegBoundary + 16'(4 * (b - 1)), 32'(tb_tbl_boundary(b)), 32'hFFF);
+  endtask
+
   task automatic setup_tables(input int kind = 0);
     for (int s = 0; s < 16; s++) begin
       case (kind)
@@ -924,7 +956,7 @@ module cb_top_tb;
     end
     for (int b = 1; b <= 15; b++) set_boundary(b, boundary_default[b-1]);
     commit(16'hFFFF);
-    reg_check(RegTblLoaded, 32'hFFFF, 32'hFFFF);
+    check_table_registers();
   endtask
 
   // Resets

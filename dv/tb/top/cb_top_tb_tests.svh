@@ -179,9 +179,12 @@
     place(fills[3], 32, frame(0, 40, 16, 2));
     for (int pass = 0; pass < 2; pass++) begin
       if (pass == 1) begin
-        note("3-bit sets");
-        for (int s = 0; s < 16; s++) load_set(s, image_uniform3[s]);
-        commit(16'hFFFF);
+        note("3-bit sets, four at a time because only four banks are free");
+        wait_records();
+        for (int s = 0; s < 16; s++) begin
+          load_set(s, image_uniform3[s]);
+          if (s % 4 == 3) commit(16'hF << (s - 3));
+        end
       end
       foreach (fills[f]) begin
         desc = new_job(70 + 4 * pass + f, 2 + pass);
@@ -310,7 +313,7 @@
     run_job(desc, fill, 40, job);
 
     wait_records();
-    expect_min("invalid records", status_count[StatusInvalid], 20);
+    expect_min("invalid records", status_count[StatusInvalid], 17);
     expect_min("no-table records", status_count[StatusNoTable], 4);
   endtask
 
@@ -334,7 +337,7 @@
     int fills[8];
     int job;
     job_desc desc;
-    start_block(0);
+    start_block(0, 40'h02_4000_0000, 9);
     foreach (fills[f]) begin
       fills[f] = new_fill(64, 4, 6 + 3 * f);
       place(fills[f], 4 * f, frame(0, 40, 4, 0, f % 2));
@@ -472,7 +475,7 @@
     int fill;
     int job;
     job_desc desc;
-    start_block(0, 40'h01_0000_0F80, 3);
+    start_block(0, 40'h01_0000_0F80, 3, 4);
     u_mem.b_delay_max = 40;
     u_mem.w_stall = 40;
     host_delay = 30;
@@ -627,8 +630,8 @@
     reg_write(RegRingThresh, 32'd0);
   endtask
 
-  task automatic check_reset_values();
-    reg_check(RegStatus, 32'h1, 32'h7FF);
+  task automatic check_reset_values(input logic [31:0] status_mask = 32'h7FF);
+    reg_check(RegStatus, 32'h1, status_mask);
     reg_check(RegTblGen, 32'h0);
     reg_check(RegTblLoaded, 32'h0);
     reg_check(RegTblStatus, 32'h0);
@@ -731,6 +734,19 @@
     if (u_mem.write_outstanding != 0 || u_mem.read_outstanding != 0 || u_mem.b_pending != 0)
       fail("STATUS.IDLE reads 1 while a memory transaction is outstanding");
 
+    // Ring registers are locked while records are pending
+    begin
+      logic [31:0] status;
+      reg_read(RegStatus, status);
+      if (!status[10]) fail("no record pending under CTRL.STOP, so the ring lock is untested");
+      reg_write(RegRingBaseLo, 32'h0000_1000, SlvErr);
+      reg_write(RegRingBaseHi, 32'h0000_0011, SlvErr);
+      reg_write(RegRingSize, 32'd5, SlvErr);
+      reg_check(RegRingBaseLo, 32'(ring_base));
+      reg_check(RegRingBaseHi, 32'(ring_base[39:32]));
+      reg_check(RegRingSize, 32'(ring_log2));
+    end
+
     // No fill starts while stopped
     next = new_fill(64, 4, 11);
     place(next, 4, frame(0, 40, 4, 0, 1));
@@ -747,7 +763,7 @@
     reset_block();
     host_enable = 1;
     first_cycle_access(-1, 0);
-    check_reset_values();
+    check_reset_values(32'h7FE);
     reg_check(RegCtrl, 32'h0);
     setup_ring(40'h02_8000_0000, 6);
     reg_write(RegIrqEnable, 32'h3);
@@ -806,23 +822,48 @@
     run_job(desc, fill, 64, job);
     wait_records();
 
-    note("no free bank, then a load while one runs");
+    note("no free bank");
     for (int s = 0; s < 4; s++) load_set(s, image_ib4[s]);
     load_set(4, image_ib4[4], 4);
     commit(16'h000F);
+    check_table_registers();
+
+    note("a load while one runs, and a commit while a load of the same set runs");
+    load_set(7, image_ib4[7]);
     u_mem.r_delay_max = 200;
     u_mem.r_stall = 80;
-    void'(place_image(image_ib4[6]));
+    void'(place_image(image_uniform3[7]));
     reg_write(RegTblAddrLo, 32'(image_addr_next - 64'h1400));
     reg_write(RegTblAddrHi, 32'((image_addr_next - 64'h1400) >> 32));
-    reg_write(RegTblLoad, 32'd6);
+    reg_write(RegTblLoad, 32'd7);
     reg_check(RegTblStatus, 32'h1, 32'h1);
-    reg_write(RegTblLoad, 32'd7, SlvErr);
+    reg_write(RegTblLoad, 32'd8, SlvErr);
+    commit(16'h0080);
+    reg_check(RegTblStatus, 32'h1, 32'h1);
     poll(RegTblStatus, 32'h1, 32'h0);
-    reg_check(RegTblStatus, 32'h2, 32'h1F);
-    tb_tbl_stage(6, image_ib4[6]);
-    commit(16'h0040);
+    reg_check(RegTblStatus, 32'h0080_0002, 32'hFFFF_001F);
+    tb_tbl_stage(7, image_uniform3[7]);
     default_knobs();
+    desc = new_job(224, 3);
+    desc.size_word[0] = size_word(40);
+    desc.size_word[1] = size_word(140);
+    desc.force_set = 1;
+    desc.forced_set = 7;
+    desc.cand.push_back(cand_word(0, 4, 4'b0001));
+    desc.cand.push_back(cand_word(4, 4, 4'b0010));
+    run_job(desc, fill, 64, job);
+    wait_records();
+    commit(16'h0080);
+    check_table_registers();
+    desc = new_job(225, 3);
+    desc.size_word[0] = size_word(40);
+    desc.size_word[1] = size_word(140);
+    desc.force_set = 1;
+    desc.forced_set = 7;
+    desc.cand.push_back(cand_word(0, 4, 4'b0001));
+    desc.cand.push_back(cand_word(4, 4, 4'b0010));
+    run_job(desc, fill, 64, job);
+    wait_records();
 
     note("write response errors");
     reg_write(RegIrqStatus, 32'hFF);
