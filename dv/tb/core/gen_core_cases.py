@@ -147,6 +147,27 @@ def random_phase(rng, writer, slot, pair_budget, list_sizes, budget_only=False):
     return len(pairs)
 
 
+def boundary_phase(rng, writer, slot, generation):
+    """Level-4 candidates whose mean magnitude lands exactly on a boundary"""
+    fill = []
+    ratios = []
+    for _ in range(7):
+        llrs = rng.integers(-128, 128, 432)
+        magnitude = int(np.sum(np.minimum(np.abs(llrs), 127)))
+
+        # Make 16 S / E = S / 27 an integer by trimming one LLR
+        excess = magnitude % 27
+        position = int(np.argmax(np.abs(llrs)))
+        llrs[position] -= int(np.sign(llrs[position])) * excess
+        ratios.append(int(np.sum(np.minimum(np.abs(llrs), 127))) // 27)
+        fill.extend(int(v) for v in llrs)
+    boundaries = sorted(ratios + [ratio + 1 for ratio in ratios] + [4095])
+    writer.snapshot(generation, 0xFFFF, list(range(16)), boundaries)
+    writer.slot(slot, fill)
+    for index in range(7):
+        writer.pair(index, 0, 8, False, 40, 4, 4 * index, slot, [0x1234], None, "random")
+
+
 def random_snapshot(rng, writer, generation, budget=False):
     if budget:
         writer.snapshot(generation, 0xFFFF, *[[0] * 16], [4095] * 15)
@@ -180,8 +201,12 @@ def main(argv=None):
             slot ^= 1
             random_phase(rng, writer, slot, args.budget_pairs - writer.pairs, (8,), budget_only=True)
 
+        # Set choice on the boundaries themselves
+        slot ^= 1
+        boundary_phase(rng, writer, slot, 2)
+
         # Random pairs, back to back, with a new snapshot and slot per phase
-        generation = 2
+        generation = 3
         while writer.pairs < args.budget_pairs + args.pairs:
             slot ^= 1
             random_snapshot(rng, writer, generation)
