@@ -294,6 +294,26 @@ def check_jobs(checker):
                   and (value >> 80) & 0xFFFF == 9, "no-table record")
 
 
+def check_committed_sets(checker):
+    print("committed table sets", flush=True)
+    folder = REPO / "tables" / "images"
+    bounds = [int(line.split()[0]) for line in (folder / "boundaries.txt").read_text().splitlines()
+              if line.strip()]
+    checker.check(len(bounds) == 15, f"{len(bounds)} boundaries in boundaries.txt")
+    rng = np.random.default_rng(10)
+    for family in ("uniform4", "uniform3", "ib4", "ib3"):
+        images = {s: (folder / f"{family}_{s:02d}.bin").read_bytes() for s in range(16)}
+        checker.check(all(cbm.image_check(data) for data in images.values()),
+                      f"{family} images pass their CRC-32")
+        errors = 0
+        for index in range(24):
+            a, level = [(40, 2), (64, 4), (140, 8)][index % 3]
+            payload, _, llrs = frame(rng, a, level, 0x4601, 3.0 + index % 4)
+            result = cbm.decode_snapshot(llrs, a, level, images, 0xFFFF, bounds, 8, [0x4601])
+            errors += int(result.status != 0 or not np.array_equal(result.payload[:a], payload))
+        checker.check(errors == 0, f"{family} sets fail {errors} of 24 clean frames")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--frames", type=int, default=1000)
@@ -310,6 +330,7 @@ def main(argv=None):
     check_extremes(checker)
     check_termination(checker)
     check_jobs(checker)
+    check_committed_sets(checker)
     print(f"{checker.passed} passed, {checker.failed} failed")
     return 1 if checker.failed else 0
 
