@@ -30,7 +30,7 @@ core-test: $(call core_cases,$(SEED),$(CORE_PAIRS))
 core-long: $(foreach seed,$(CORE_LONG_SEEDS),$(call core_cases,$(seed),$(CORE_LONG_PAIRS)))
 	@set -e; latency=1; for seed in $(CORE_LONG_SEEDS); do \
 	  echo "test: cb_core long run, seed $$seed, read latency $$latency"; \
-	  $(call core_sim,$$seed,$(CORE_LONG_PAIRS),+gather_latency=$$latency +table_latency=$$latency \
+	  $(call core_sim,$${seed},$(CORE_LONG_PAIRS),+gather_latency=$$latency +table_latency=$$latency \
 	    +grant_percent=$$((40 + 15 * latency))); \
 	  latency=$$((latency % 3 + 1)); \
 	done
