@@ -468,6 +468,21 @@
     wait_records();
     reg_check(RegErrDetail, 32'h0, 32'(1 << ErrOrphan));
     reg_check(RegJobStatus, 32'h1, 32'h3);
+
+    // Two fills with one tag ahead of their doorbells: each job binds the older one
+    note("two fills with the same tag ahead of their jobs");
+    send_fill(fills[3], 140, 64);
+    send_fill(fills[7], 140, 64);
+    for (int j = 0; j < 2; j++) begin
+      desc = new_job(140, 1 + j);
+      desc.size_word[0] = size_word(40);
+      desc.cand.push_back(cand_word(12, 4, 4'b0001));
+      desc.cand.push_back(cand_word(28, 4, 4'b0001));
+      stage(desc);
+      post(j == 0 ? fills[3] : fills[7], job);
+    end
+    wait_records();
+    reg_check(RegErrDetail, 32'h0, 32'(1 << ErrOrphan));
   endtask
 
   // Small ring across a 4 KB boundary, slow host, slow write responses
@@ -1035,39 +1050,62 @@
     int jobs;
     int fill;
     int job;
+    int ring_sizes[4] = '{3, 4, 6, 8};
+    int log2_records;
     job_desc desc;
     if (!$value$plusargs("random_jobs=%d", jobs)) jobs = 10;
-    start_block($urandom % 4);
+    log2_records = ring_sizes[$urandom % 4];
+    start_block($urandom % 4, 40'h04_0000_0000 + 40'(32 * ($urandom % 256)), log2_records,
+                1 + $urandom % (1 << log2_records));
     u_mem.aw_stall = 40;
     u_mem.w_stall = 40;
     u_mem.b_delay_max = 20;
     u_mem.b_error = 5;
+    u_mem.ar_stall = 30;
+    u_mem.r_stall = 30;
     axil_stall = 40;
     stream_gap = 30;
     host_delay = 8;
+    host_batch = $urandom % 4;
+    note($sformatf("ring of %0d records, threshold %0d", 1 << ring_log2, ring_thresh));
     for (int j = 0; j < jobs; j++) begin
       int candidates = 1 + $urandom % 24;
+      int placed_a[$];
+      int placed_pbch[$];
+      int placed_unit[$];
+      int placed_level[$];
       fill = new_fill(64, 1 + $urandom % 4, 4 + $urandom % 28);
+
+      // Place frames, then draw sizes and candidates mostly from them
       for (int p = 0; p < 6; p++) begin
         int index = $urandom % tb_frame_count();
         int level = tb_frame_level(index);
-        void'(tb_fill_frame(fill, ($urandom % (65 - level)) / level * level, index,
-                            8 + $urandom % 24));
+        int unit = ($urandom % (65 - level)) / level * level;
+        void'(tb_fill_frame(fill, unit, index, 8 + $urandom % 24));
+        placed_a.push_back(tb_frame_a_len(index));
+        placed_pbch.push_back(tb_frame_pbch(index));
+        placed_unit.push_back(unit);
+        placed_level.push_back(level);
       end
       desc = new_job(j, 1 + $urandom % 3, 1 + $urandom % 8, $urandom % 8);
       desc.force_set = ($urandom % 5 == 0);
       desc.forced_set = $urandom % 16;
       for (int s = 0; s < 4; s++) begin
         int pick = $urandom % 12;
-        desc.size_word[s] = pick == 0 ? size_word(32, 1) :
-                            pick == 1 ? size_word($urandom % 256, 0, $urandom % 2) :
+        int from = $urandom % 6;
+        desc.size_word[s] = pick < 6 ? size_word(placed_a[from], placed_pbch[from]) :
+                            pick == 6 ? size_word(32, 1) :
+                            pick == 7 ? size_word($urandom % 256, 0, $urandom % 2) :
                             size_word(1 + $urandom % 140);
       end
       for (int c = 0; c < candidates; c++) begin
         int levels[6] = '{1, 2, 4, 8, 16, 3};
         int level = levels[$urandom % 6];
-        desc.cand.push_back(cand_word(($urandom % 66) / (level == 3 ? 1 : level) *
-                                      (level == 3 ? 1 : level), level, 1 + $urandom % 15));
+        int from = $urandom % 6;
+        if ($urandom % 2) desc.cand.push_back(cand_word(placed_unit[from], placed_level[from],
+                                                         1 + $urandom % 15));
+        else desc.cand.push_back(cand_word(($urandom % 66) / (level == 3 ? 1 : level) *
+                                           (level == 3 ? 1 : level), level, 1 + $urandom % 15));
       end
       note($sformatf("job %0d: %0d candidates, list code %0d, %0d RNTIs", j, desc.cand.size(),
                      desc.list_code, desc.rnti.size()));
