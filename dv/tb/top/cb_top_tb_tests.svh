@@ -1006,12 +1006,10 @@
     reg_write(RegStaging, 32'h1, SlvErr, 4'b1110);
     reg_read(16'h001C, data, SlvErr);
     if (data != 0) fail($sformatf("unlisted read returned %h", data));
-    reg_read(16'h0002, data, SlvErr);
     reg_read(16'h0200, data, SlvErr);
     reg_read(16'h1800, data, SlvErr);
     reg_read(16'hFFFC, data, SlvErr);
     reg_write(16'h001C, 32'h1, SlvErr);
-    reg_write(16'h0046, 32'h1, SlvErr);
     reg_write(16'h2000, 32'h1, SlvErr);
     reg_check(RegStaging + 16'h010, 32'h0);
     reg_write(RegStaging + 16'h010, 32'h8000_0028);
@@ -1043,6 +1041,19 @@
     reg_check(RegIrqStatus, 32'h0, 32'h2);
     reg_write(RegRingThresh, 32'h0);
     reg_write(RegIrqEnable, 32'h0);
+  endtask
+
+  // Addresses that are not 4-byte aligned are not listed
+  task automatic test_unaligned();
+    logic [31:0] data;
+    start_block(-1);
+    for (int offset = 1; offset < 4; offset++) begin
+      reg_read(RegId + 16'(offset), data, SlvErr);
+      if (data != 0) fail($sformatf("unaligned read returned %h", data));
+      reg_write(RegRingThresh + 16'(offset), 32'h55, SlvErr);
+      reg_write(RegStaging + 16'h010 + 16'(offset), 32'h8000_0011, SlvErr);
+    end
+    reg_check(RegRingThresh, 32'h0, 32'hFFFF);
   endtask
 
   // Random jobs on random fills with backpressure everywhere
@@ -1163,6 +1174,7 @@
     case (name)
       "smoke": test_smoke();
       "regs": test_regs();
+      "unaligned": test_unaligned();
       "dci": begin start_block(0); test_dci(); end
       "dci3": begin start_block(1); test_dci(); end
       "pbch": test_pbch();
