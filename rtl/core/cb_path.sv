@@ -53,6 +53,7 @@ module cb_path
   localparam int unsigned NumCands = 2 * MaxL;
   localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1);
 
+  logic [7:0][MetricEntryW-1:0] metric_tbl;
   logic [3:0] node_level;
   logic [MaxL-1:0][SumW-1:0] sum_zero;
   logic [MaxL-1:0][SumW-1:0] sum_one;
@@ -103,6 +104,15 @@ module cb_path
   logic read_valid;
   logic [PathIdxW-1:0] read_slot;
   logic [SegIdxW-1:0] read_seg;
+
+  // Fold the 3-bit clamp into a registered copy of the metric table
+  // The active table copy only changes at a swap, which comes before start, so the copy is
+  // settled long before the first node decision reads it.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned m = 0; m < 8; m++) begin
+      metric_tbl[m] <= (mode3_i && m > 3) ? metric_tbl_i[3] : metric_tbl_i[m];
+    end
+  end
 
   cb_path_ctrl #(
       .Lanes(Lanes)
@@ -207,8 +217,7 @@ module cb_path
 
   cb_path_pen u_pen (
       .level_i     (node_level),
-      .mode3_i     (mode3_i),
-      .metric_tbl_i(metric_tbl_i),
+      .metric_tbl_i(metric_tbl),
       .alpha_i     (res_i),
       .sum_zero_o  (sum_zero),
       .sum_one_o   (sum_one)
@@ -236,8 +245,7 @@ module cb_path
       .rst_ni      (rst_ni),
       .in_valid_i  (rank_valid),
       .level_i     (node_level),
-      .mode3_i     (mode3_i),
-      .metric_tbl_i(metric_tbl_i),
+      .metric_tbl_i(metric_tbl),
       .alpha_i     (res_i),
       .out_valid_o (ranked_valid),
       .order_o     (ranked_order),

@@ -137,11 +137,14 @@ module cb_path_ctrl
   logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] flip_d, flip_q;
   logic [MaxL-1:0] toggled_d, toggled_q;
   logic [MaxL-1:0][MetricW-1:0] zero_sum_d, zero_sum_q;
+  logic [MaxL-1:0][SumW-1:0] zero_part_q;
+  logic zero_part_valid_q;
 
   // Sorter input
   logic sort_go_d, sort_go_q;
   logic [NumCands-1:0] cand_valid_d, cand_valid_q;
-  logic [NumCands-1:0][MetricW-1:0] cand_metric_d, cand_metric_q;
+  logic [NumCands-1:0][MetricW-1:0] cand_base_d, cand_base_q;
+  logic [NumCands-1:0][MetricW-1:0] cand_delta_d, cand_delta_q;
 
   // Node bookkeeping
   logic [3:0] level;
@@ -189,6 +192,16 @@ module cb_path_ctrl
     return stage[0];
   endfunction
 
+
+  // SPC flip cost, less the first position's cost when that position is already flipped
+  function automatic logic [MetricW-1:0] flip_delta(input logic [MetricEntryW-1:0] step_cost,
+                                                    input logic [MetricEntryW-1:0] first_cost,
+                                                    input logic toggled);
+    if (toggled) begin
+      return MetricW'(step_cost) - MetricW'(first_cost);
+    end
+    return MetricW'(step_cost) + MetricW'(first_cost);
+  endfunction
 
   // Decode node fields
   assign level = node_i.level;
@@ -254,7 +267,8 @@ module cb_path_ctrl
     zero_sum_d = zero_sum_q;
     sort_go_d = 1'b0;
     cand_valid_d = cand_valid_q;
-    cand_metric_d = cand_metric_q;
+    cand_base_d = cand_base_q;
+    cand_delta_d = cand_delta_q;
     read_seg_d = read_seg_q;
     winner_d = winner_q;
     status_d = status_q;
@@ -277,9 +291,9 @@ module cb_path_ctrl
     end
 
     // Add up rate-0 penalties chunk by chunk
-    if (res_node_q) begin
+    if (zero_part_valid_q) begin
       for (int unsigned p = 0; p < MaxL; p++) begin
-        zero_sum_d[p] = zero_sum_q[p] + MetricW'(sum_zero_i[p]);
+        zero_sum_d[p] = zero_sum_q[p] + MetricW'(zero_part_q[p]);
       end
     end
 
@@ -323,8 +337,10 @@ module cb_path_ctrl
             for (int unsigned p = 0; p < MaxL; p++) begin
               cand_valid_d[2*p] = active_q[p];
               cand_valid_d[2*p+1] = active_q[p];
-              cand_metric_d[2*p] = pm_q[p] + MetricW'(sum_zero_i[p]);
-              cand_metric_d[2*p+1] = pm_q[p] + MetricW'(sum_one_i[p]);
+              cand_base_d[2*p] = pm_q[p];
+              cand_base_d[2*p+1] = pm_q[p];
+              cand_delta_d[2*p] = MetricW'(sum_zero_i[p]);
+              cand_delta_d[2*p+1] = MetricW'(sum_one_i[p]);
             end
             sort_go_d = 1'b1;
             step_d = '0;
@@ -358,18 +374,16 @@ module cb_path_ctrl
             if (active_q[p]) begin
               pm_d[p] = base_pm[p];
             end
-            cand_valid_d[2*p]   = active_q[p];
+            cand_valid_d[2*p] = active_q[p];
             cand_valid_d[2*p+1] = active_q[p];
-            cand_metric_d[2*p]  = base_pm[p];
+            cand_base_d[2*p] = base_pm[p];
+            cand_base_d[2*p+1] = base_pm[p];
+            cand_delta_d[2*p] = '0;
             if (node_i.cls == NODE_SPC) begin
-              cand_metric_d[2*p+1] = base_pm[p] + MetricW'(ranked_penalty_i[p][1]);
-              if (toggled_d[p]) begin
-                cand_metric_d[2*p+1] = cand_metric_d[2*p+1] - MetricW'(ranked_penalty_i[p][0]);
-              end else begin
-                cand_metric_d[2*p+1] = cand_metric_d[2*p+1] + MetricW'(ranked_penalty_i[p][0]);
-              end
+              cand_delta_d[2*p+1] =
+                  flip_delta(ranked_penalty_i[p][1], ranked_penalty_i[p][0], toggled_d[p]);
             end else begin
-              cand_metric_d[2*p+1] = base_pm[p] + MetricW'(ranked_penalty_i[p][0]);
+              cand_delta_d[2*p+1] = MetricW'(ranked_penalty_i[p][0]);
             end
           end
           if (node_i.cls == NODE_SPC) begin
@@ -403,7 +417,7 @@ module cb_path_ctrl
       end
 
       StZero: begin
-        if (!post_busy_i && !early_stop_i) begin
+        if (!post_busy_i && !early_stop_i && !zero_part_valid_q) begin
           for (int unsigned p = 0; p < MaxL; p++) begin
             if (active_q[p]) begin
               pm_d[p] = pm_q[p] + zero_sum_q[p];
@@ -425,29 +439,29 @@ module cb_path_ctrl
         read_clear_o = 1'b1;
         read_seg_d   = '0;
         if (best_passing.found) begin
-          winner_d   = best_passing.slot;
-          metric_d   = best_passing.metric;
-          status_d   = STATUS_OK;
-          rnti_idx_d = RntiIdxNone;
-          if (!pbch_i) begin
-            for (int r = MaxRntis - 1; r >= 0; r--) begin
-              if (mask_i[best_passing.slot][r]) begin
-                rnti_idx_d = 4'(r);
-              end
-            end
-          end
+          winner_d = best_passing.slot;
+          metric_d = best_passing.metric;
+          status_d = STATUS_OK;
         end else begin
-          winner_d   = best_active.slot;
-          metric_d   = best_active.metric;
-          status_d   = STATUS_CRC_FAIL;
-          rnti_idx_d = RntiIdxNone;
+          winner_d = best_active.slot;
+          metric_d = best_active.metric;
+          status_d = STATUS_CRC_FAIL;
         end
+        rnti_idx_d = RntiIdxNone;
         state_d = StRead;
       end
 
+      // Name the lowest matching RNTI of a passing DCI path
       StRead: begin
         read_valid_o = 1'b1;
-        read_seg_d   = read_seg_q + 1'b1;
+        if (read_seg_q == '0 && status_q == STATUS_OK && !pbch_i) begin
+          for (int r = MaxRntis - 1; r >= 0; r--) begin
+            if (mask_i[winner_q][r]) begin
+              rnti_idx_d = 4'(r);
+            end
+          end
+        end
+        read_seg_d = read_seg_q + 1'b1;
         if (read_seg_q == read_last) begin
           state_d = StDone;
         end
@@ -494,14 +508,14 @@ module cb_path_ctrl
         // Offer the next flip of the node
         cand_valid_d[2*s] = sorted_keep_i[s];
         cand_valid_d[2*s+1] = sorted_keep_i[s];
-        cand_metric_d[2*s] = sorted_metric_i[s];
-        cand_metric_d[2*s+1] = sorted_metric_i[s] + MetricW'(flip_q[parent][next_step]);
+        cand_base_d[2*s] = sorted_metric_i[s];
+        cand_base_d[2*s+1] = sorted_metric_i[s];
+        cand_delta_d[2*s] = '0;
         if (node_i.cls == NODE_SPC) begin
-          if (toggled_d[s]) begin
-            cand_metric_d[2*s+1] = cand_metric_d[2*s+1] - MetricW'(flip_q[parent][0]);
-          end else begin
-            cand_metric_d[2*s+1] = cand_metric_d[2*s+1] + MetricW'(flip_q[parent][0]);
-          end
+          cand_delta_d[2*s+1] =
+              flip_delta(flip_q[parent][next_step], flip_q[parent][0], toggled_d[s]);
+        end else begin
+          cand_delta_d[2*s+1] = MetricW'(flip_q[parent][next_step]);
         end
       end
       if (step_q != step_last_q) begin
@@ -569,6 +583,7 @@ module cb_path_ctrl
       op_chunk_q <= '0;
       op_g_q <= 1'b0;
       res_node_q <= 1'b0;
+      zero_part_valid_q <= 1'b0;
       step_q <= '0;
       step_last_q <= '0;
       rank_ready_q <= 1'b0;
@@ -592,6 +607,7 @@ module cb_path_ctrl
       op_chunk_q <= op_chunk_d;
       op_g_q <= op_g_d;
       res_node_q <= op_valid_o && op_at_node;
+      zero_part_valid_q <= res_node_q;
       step_q <= step_d;
       node_level_q <= level;
       step_last_q <= step_last_d;
@@ -641,7 +657,9 @@ module cb_path_ctrl
     toggled_q <= toggled_d;
     zero_sum_q <= zero_sum_d;
     cand_valid_q <= cand_valid_d;
-    cand_metric_q <= cand_metric_d;
+    cand_base_q <= cand_base_d;
+    cand_delta_q <= cand_delta_d;
+    zero_part_q <= sum_zero_i;
   end
 
   // Outputs
@@ -653,7 +671,12 @@ module cb_path_ctrl
   assign sort_size_o = list_count_q;
   assign sort_valid_o = sort_go_q;
   assign cand_valid_o = cand_valid_q;
-  assign cand_metric_o = cand_metric_q;
+  // Finish the candidate sums here, where the sorter's first stage has room for the add
+  always_comb begin
+    for (int unsigned i = 0; i < NumCands; i++) begin
+      cand_metric_o[i] = cand_base_q[i] + cand_delta_q[i];
+    end
+  end
   assign beta_level_o = beta_level_q;
   assign beta_o = beta_q;
   assign status_o = status_q;

@@ -6,7 +6,6 @@ module cb_path_pen
     localparam int unsigned SumW = MetricEntryW + $clog2(PeWidth)
 ) (
     input  logic [     3:0]                               level_i,
-    input  logic                                          mode3_i,
     input  logic [     7:0][MetricEntryW-1:0]             metric_tbl_i,
     input  logic [MaxL-1:0][     PeWidth-1:0][IndexW-1:0] alpha_i,
     output logic [MaxL-1:0][        SumW-1:0]             sum_zero_o,
@@ -29,9 +28,6 @@ module cb_path_pen
     for (int unsigned p = 0; p < MaxL; p++) begin
       for (int unsigned i = 0; i < PeWidth; i++) begin
         mag = alpha_i[p][i][MagW-1:0];
-        if (mode3_i && mag > MagW'(3)) begin
-          mag = MagW'(3);
-        end
         penalty[p][i] = lane_used[i] ? metric_tbl_i[mag] : '0;
       end
     end

@@ -49,6 +49,7 @@ module cb_path_post
   typedef enum logic [1:0] {
     PostIdle,
     PostBits,
+    PostSettle,
     PostCheck
   } post_e;
 
@@ -65,6 +66,9 @@ module cb_path_post
   logic [MaxL-1:0][PeWidth-1:0] info_bits;
   logic [7:0] window_base;
   logic [MetricW-1:0] threshold;
+  logic best_found_q;
+  logic [MetricW-1:0] best_metric_q;
+  logic passing_found_q;
   info_t [2*Lanes-1:0] block_info;
 
   // Convert a block of decisions to the bits of its leaves
@@ -99,23 +103,25 @@ module cb_path_post
       PostIdle: begin
         if (commit_i) begin
           window_d = '0;
-          post_d   = (commit_count_i != '0) ? PostBits : PostCheck;
+          post_d   = (commit_count_i != '0) ? PostBits : PostSettle;
         end
       end
       PostBits: begin
         window_d = window_q + 1'b1;
         if ({window_q + 1'b1, LaneLog'(0)} >= (WindowW + LaneLog)'(count_q)) begin
-          post_d = PostCheck;
+          post_d = PostSettle;
         end
       end
+      // Wait one cycle for the registered best metrics to see the last update
+      PostSettle: post_d = PostCheck;
       // The last node goes to the final choice, so a CRC failure there is reported as such
       PostCheck: begin
-        stop_metric_d = best_active_metric_i;
+        stop_metric_d = best_metric_q;
         if (!last_q) begin
-          if (!best_active_found_i || !best_passing_found_i) begin
+          if (!best_found_q || !passing_found_q) begin
             early_stop_d = 1'b1;
           end
-          if (chk_q != 2'd0 && best_active_metric_i > threshold) begin
+          if (chk_q != 2'd0 && best_metric_q > threshold) begin
             early_stop_d = 1'b1;
           end
         end
@@ -183,7 +189,13 @@ module cb_path_post
       last_q <= 1'b0;
       early_stop_q <= 1'b0;
       stop_metric_q <= '0;
+      best_found_q <= 1'b0;
+      best_metric_q <= '0;
+      passing_found_q <= 1'b0;
     end else begin
+      best_found_q <= best_active_found_i;
+      best_metric_q <= best_active_metric_i;
+      passing_found_q <= best_passing_found_i;
       post_q <= post_d;
       window_q <= window_d;
       early_stop_q <= early_stop_d;

@@ -11,7 +11,6 @@ module cb_path_rank
     input  logic                                                rst_ni,
     input  logic                                                in_valid_i,
     input  logic [     3:0]                                     level_i,
-    input  logic                                                mode3_i,
     input  logic [     7:0][MetricEntryW-1:0]                   metric_tbl_i,
     input  logic [MaxL-1:0][     PeWidth-1:0][      IndexW-1:0] alpha_i,
     output logic                                                out_valid_o,
@@ -95,9 +94,6 @@ module cb_path_rank
             order_d[p][t] = PosW'(i);
             mag = mag_q[p][i];
           end
-        end
-        if (mode3_i && mag > MagW'(3)) begin
-          mag = MagW'(3);
         end
         penalty_d[p][t] = metric_tbl_i[mag];
       end
