@@ -841,6 +841,8 @@ module cb_top_tb;
     reg_check(RegRingWr, 32'(host_rd), 32'hFFFF);
     reg_check(RegJobsDone, jobs_accepted, 32'hFFFF);
     reg_check(RegStatus, 32'h0, 32'h670);
+    reg_check(RegJobStatus, jobs_accepted << 16, 32'hFFFF_0000);
+    reg_check(RegCoreStatus, 32'h0, 32'hF);
   endtask
 
   // Table images
