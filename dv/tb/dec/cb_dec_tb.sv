@@ -418,8 +418,11 @@ module cb_dec_tb;
       random_case.weak_percent = $urandom_range(40);
       if ($urandom_range(9) == 0) random_case.flip_percent = 50;
       random_case.stop_scale = ($urandom_range(3) == 0) ? $urandom_range(20, 400) : 0;
-      random_case.image = $sformatf("%s_%02d.bin", ($urandom_range(1) == 1) ? "ib4" : "uniform4",
-                                    $urandom_range(15));
+      if ($urandom_range(1) == 1) begin
+        random_case.image = $sformatf("ib4_%02d.bin", $urandom_range(15));
+      end else begin
+        random_case.image = $sformatf("uniform4_%02d.bin", $urandom_range(15));
+      end
       run_case(random_case, $urandom_range(random_case.rnti_count) - 1);
     end
 
