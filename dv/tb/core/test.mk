@@ -19,12 +19,22 @@ $(CORE_BUILD)/cases_%.txt: $(CORE_TB)/gen_core_cases.py $(CBM_DIR)/test_cbm.py d
 core_sim = $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(1),$(CORE_DPI) $(CORE_DPI_FLAGS) \
   +cases=$(call core_cases,$(1),$(2)) +budget=$(CORE_BUDGET) $(3))
 
-.PHONY: core-test core-long core-verilator
+.PHONY: core-test core-saved core-long core-verilator
 
 # A few hundred pairs, under two minutes
 core-test: $(call core_cases,$(SEED),$(CORE_PAIRS))
 	@echo "test: cb_core against the model, seed $(SEED), $(CORE_PAIRS) pairs"
 	$(call core_sim,$(SEED),$(CORE_PAIRS),)
+
+# Pair sequences kept from earlier failures
+CORE_SAVED := $(wildcard dv/tests/cases/core_*.txt)
+
+core-saved:
+	@set -e; for cases in $(CORE_SAVED); do \
+	  echo "test: cb_core on $$cases"; \
+	  $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	    +cases=$$cases +budget=$(CORE_BUDGET)); \
+	done
 
 # Thousands of pairs on fixed seeds, with every read latency
 core-long: $(foreach seed,$(CORE_LONG_SEEDS),$(call core_cases,$(seed),$(CORE_LONG_PAIRS)))
@@ -46,4 +56,4 @@ core-verilator: $(call core_cases,$(SEED),$(CORE_PAIRS))
 	$(CORE_BUILD)/verilator/cb_core_tb +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) \
 	  +budget=$(CORE_BUDGET) +verilator+seed+$(SEED)
 
-TESTS += core-test
+TESTS += core-test core-saved
