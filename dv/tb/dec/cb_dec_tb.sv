@@ -255,7 +255,7 @@ module cb_dec_tb;
   endtask
 
   // Decode one pair and compare with the model
-  task automatic run_case(input case_t c, input int rnti_pick);
+  task automatic run_case(input case_t c, input int rnti_pick, input int reset_after = 0);
     int k;
     int n;
     int al;
@@ -306,6 +306,21 @@ module cb_dec_tb;
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
+    // Reset in the middle of the decode and check that the decoder comes back idle
+    if (reset_after > 0) begin
+      repeat (reset_after) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      if (busy || done || !prep_ready) begin
+        $error("cb_dec_tb: busy %b done %b prep_ready %b right after reset", busy, done,
+               prep_ready);
+        errors++;
+      end
+      $display("cb_dec_tb: %s reset after %0d cycles", c.name, reset_after);
+      return;
+    end
+
     wait_cycles = 0;
     while (!done) begin
       @(negedge clk);
@@ -333,7 +348,7 @@ module cb_dec_tb;
     $display("cb_dec_tb: %s N %0d K %0d L %0d status %0d metric %0d, %0d cycles", c.name, n, k,
              c.list_size, status, metric, cycles);
     if (c.a_len == 140 && n == 512 && c.list_size == 8 && status == STATUS_OK) begin
-      full_cycles = cycles;
+      if (int'(cycles) > full_cycles) full_cycles = cycles;
     end
   endtask
 
@@ -382,6 +397,15 @@ module cb_dec_tb;
       run_case(noise, -1);
     end
 
+    // Resets in mid-decode, each followed by a decode from the first cycle after it
+    for (int i = 0; i < 3; i++) begin
+      case_t interrupted;
+      interrupted = '{"reset-l8", 140, 0, 2, 8, 2, 2, 10, "uniform4_08.bin", 0};
+      run_case(interrupted, 0, 40 + 150 * i);
+      interrupted.name = "after-reset";
+      run_case(interrupted, 1);
+    end
+
     // Path-metric checkpoints and an RNTI outside the list
     for (int i = 0; i < 6; i++) begin
       case_t stop;
@@ -426,8 +450,8 @@ module cb_dec_tb;
       run_case(random_case, $urandom_range(random_case.rnti_count) - 1);
     end
 
-    $display("cb_dec_tb: %0d decodes, full decode at N 512 K 164 L 8 took %0d cycles", decodes,
-             full_cycles);
+    $display("cb_dec_tb: %0d decodes, slowest full decode at N 512 K 164 L 8 took %0d cycles",
+             decodes, full_cycles);
     if (full_cycles == 0 || full_cycles > FullCycleLimit) begin
       $error("cb_dec_tb: full decode cycles %0d, limit %0d", full_cycles, FullCycleLimit);
       errors++;
