@@ -105,7 +105,6 @@ module cb_path_ctrl
     StDone
   } state_e;
 
-
   typedef struct packed {
     logic                found;
     logic [PathIdxW-1:0] slot;
@@ -159,7 +158,6 @@ module cb_path_ctrl
   logic [OffsetW-1:0] offset_next;
   logic [3:0] first_g_level;
 
-
   // Result
   logic [SegIdxW-1:0] read_seg_d, read_seg_q;
   logic [SegIdxW-1:0] read_last;
@@ -191,7 +189,6 @@ module cb_path_ctrl
     end
     return stage[0];
   endfunction
-
 
   // SPC flip cost, less the first position's cost when that position is already flipped
   function automatic logic [MetricW-1:0] flip_delta(input logic [MetricEntryW-1:0] step_cost,
@@ -634,7 +631,6 @@ module cb_path_ctrl
       end else if (ranked_valid_i) begin
         rank_ready_q <= 1'b1;
       end
-
 
       // Count cycles from the first operation to the result
       if (state_q == StIdle && start_i) begin
