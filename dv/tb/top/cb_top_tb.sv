@@ -328,6 +328,17 @@ module cb_top_tb;
     r_held <= {s_axil_rresp, s_axil_rdata};
   end
 
+  // Handshake cycles of the register channels
+  longint unsigned ar_cycle = 0;
+  longint unsigned aw_cycle = 0;
+  longint unsigned w_cycle = 0;
+
+  always @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) ar_cycle <= cycle;
+    if (s_axil_awvalid && s_axil_awready) aw_cycle <= cycle;
+    if (s_axil_wvalid && s_axil_wready) w_cycle <= cycle;
+  end
+
   // Register interface knobs, in percent
   int unsigned axil_stall = 20;
   bit write_lock = 0;

@@ -1043,6 +1043,38 @@
     reg_write(RegIrqEnable, 32'h0);
   endtask
 
+  // A read and a write of one register close together: the order of acceptance decides
+  task automatic test_meet();
+    logic [31:0] data;
+    start_block(-1);
+    reg_write(RegRingThresh, 32'h0);
+    for (int i = 1; i <= 48; i++) begin
+      logic [31:0] previous_value;
+      int resp_read;
+      int resp_write;
+      longint unsigned write_cycle;
+      previous_value = 32'(i - 1);
+      axil_stall = (i % 3 == 0) ? 30 : 0;
+      fork
+        axil_write(RegRingThresh, 32'(i), 4'hF, resp_write);
+        begin
+          repeat (i % 4) @(negedge clk);
+          axil_read(RegRingThresh, data, resp_read);
+        end
+      join
+      write_cycle = aw_cycle > w_cycle ? aw_cycle : w_cycle;
+      if (resp_read != Okay || resp_write != Okay) fail("meeting accesses got an error response");
+      else if (ar_cycle <= write_cycle && data != previous_value)
+        fail($sformatf("read accepted at %0d, write at %0d: read %0d, expected the old value %0d",
+                       ar_cycle, write_cycle, data, previous_value));
+      else if (ar_cycle > write_cycle && data != 32'(i))
+        fail($sformatf("read accepted at %0d after the write at %0d: read %0d, expected %0d",
+                       ar_cycle, write_cycle, data, i));
+    end
+    axil_stall = 20;
+    reg_write(RegRingThresh, 32'h0);
+  endtask
+
   // Addresses that are not 4-byte aligned are not listed
   task automatic test_unaligned();
     logic [31:0] data;
@@ -1175,6 +1207,7 @@
       "smoke": test_smoke();
       "regs": test_regs();
       "unaligned": test_unaligned();
+      "meet": test_meet();
       "dci": begin start_block(0); test_dci(); end
       "dci3": begin start_block(1); test_dci(); end
       "pbch": test_pbch();

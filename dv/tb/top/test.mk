@@ -8,7 +8,7 @@ TOP_TB_DPI := $(TOP_TB)/cb_top_tb.cpp $(sort $(wildcard dv/model/cbm/cbm_*.cpp))
 TOP_TB_ARGS = +images=$(TOP_TB_IMAGES) +frames=$(TOP_TB_FRAMES) +seed=$(SEED)
 
 # CI set, split in two runs that make -j2 can overlap
-TOP_TESTS_A := regs,unaligned,smoke,invalid,doorbell,errors,reset,stop,thresh,dci
+TOP_TESTS_A := regs,unaligned,meet,smoke,invalid,doorbell,errors,reset,stop,thresh,dci
 TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3
 TOP_TESTS_LONG := throughput16,random
 
