@@ -136,7 +136,7 @@ The decode ends at once with status early-terminated in two cases:
 * after a node's decisions, every active path has its fail flag set;
 * after the decisions of a node with checkpoint mark c, the smallest metric among the active paths is greater than the set's threshold C_c (0xFFFF never triggers, because a metric cannot reach it).
 
-An early-terminated result reports the smallest active metric, the RNTI index 0xF and a zero payload.
+The checks follow every node but the last, whose outcome the final selection decides. An early-terminated result reports the smallest active metric, the RNTI index 0xF and a zero payload.
 
 Final selection
 ---------------
