@@ -5,6 +5,7 @@ TOP_TB_BUILD := $(BUILD_DIR)/toptb
 TOP_TB_IMAGES := $(TOP_TB_BUILD)/images
 TOP_TB_FRAMES := dv/tests/cases/top/frames.txt
 TOP_TB_DPI := $(TOP_TB)/cb_top_tb.cpp $(sort $(wildcard dv/model/cbm/cbm_*.cpp))
+TOP_VERILATOR_JOBS ?= 2
 TOP_TB_ARGS = +images=$(TOP_TB_IMAGES) +frames=$(TOP_TB_FRAMES) +seed=$(SEED)
 
 # CI set, split in two runs that make -j2 can overlap
@@ -52,5 +53,5 @@ top-verilator: top-images
 	@mkdir -p $(TOP_TB_BUILD)/verilator
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	  --top-module cb_top_tb -F $(TOP_TB)/cb_top_tb.f $(abspath $(TOP_TB_DPI)) \
-	  -CFLAGS -std=c++17 -Mdir $(TOP_TB_BUILD)/verilator -o Vcb_top_tb
+	  -CFLAGS -std=c++17 -j $(TOP_VERILATOR_JOBS) -Mdir $(TOP_TB_BUILD)/verilator -o Vcb_top_tb
 	$(TOP_TB_BUILD)/verilator/Vcb_top_tb +verilator+seed+$(SEED) $(TOP_TB_ARGS) +tests=$${TOP_VERILATOR_TESTS:-smoke}
