@@ -6,6 +6,17 @@ SHELL := /bin/bash
 
 include tools/tools.mk
 
+# Point the simulator's file lists at a copy of the RTL (RTL_ROOT=build/mut/m01/rtl)
+RTL_ROOT ?= rtl
+ifneq ($(RTL_ROOT),rtl)
+rtl_lists = $(abspath $(RTL_ROOT))/../lists
+rtl_list_sed = -e 's/^(-F |[+]incdir[+])?[.][.]\/[.][.]\/[.][.]\/rtl(\/|$$)/\1$(subst /,\/,$(abspath $(RTL_ROOT)))\2/' \
+  -e '/^(-F |[+]incdir[+])?\//!s/^(-F |[+]incdir[+])?([^ ].*)$$/\1$(subst /,\/,$(abspath $(dir $(1))))\/\2/'
+rtl_list = $(shell mkdir -p $(rtl_lists) && sed -E $(call rtl_list_sed,$(1)) $(1) > $(rtl_lists)/$(notdir $(1)) && echo $(rtl_lists)/$(notdir $(1)))
+$(eval tools_sim_run = $(value sim_run))
+sim_run = $(call tools_sim_run,$(call rtl_list,$(1)),$(2),$(3),$(4))
+endif
+
 BUILD_DIR ?= build
 PYTHON ?= python3
 VERILATOR ?= verilator
@@ -32,7 +43,7 @@ endif
 # Tests, appended to by each test.mk
 TESTS :=
 SEED ?= 1
-TEST_MK := $(sort $(wildcard dv/*/*/test.mk dv/*/*/*/test.mk))
+TEST_MK := $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include $(TEST_MK)
 
 .PHONY: ci lint elab test rom synth tools-check versions

@@ -1,0 +1,21 @@
+# One-line RTL mutants against each unit's own test
+
+MUTANT_SCRIPT := scripts/mutants.py
+MUTANT_JOBS ?= 2
+
+# Units whose own tests pass; cb_csr, cb_tbl and cb_top join with the top-level test
+MUTANT_UNITS := cb_out cb_llr_in cb_sched cb_rrec cb_quant cb_plan cb_pe cb_path cb_dec cb_core
+
+TESTS += mutants
+
+.PHONY: mutants mutants-all
+
+mutants:
+	@echo "test: mutants of $(MUTANT_UNITS)"
+	$(PYTHON) $(MUTANT_SCRIPT) run --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)"
+	$(PYTHON) $(MUTANT_SCRIPT) check --units "$(MUTANT_UNITS)"
+
+# Every row, including units that are not in CI yet
+mutants-all:
+	@echo "test: every mutant in the table"
+	$(PYTHON) $(MUTANT_SCRIPT) run --jobs $(MUTANT_JOBS)
