@@ -1,0 +1,293 @@
+Microarchitecture
+=================
+
+Castlebar-SCL is one synchronous block on ``clk_i``. The top module ``cb_top`` contains a register block, an LLR ingest unit with two CCE slots, a scheduler, a table store, a record writer and ``NUM_CORES`` decoder cores. Each core contains its own front end (gather, rate recovery, set choice and quantizer), a code plan, a PE array and a path unit. The port behaviour is fixed by the interface specification and the decode by the decoder algorithm document. This document describes how the RTL implements them, so that you can place the block on a chip and find your way through its source.
+
+Unit tree
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - file(s) under ``rtl/``
+     - job
+     - main storage
+     - instances
+   * - ``cb_top``
+     - ``top/cb_top.sv``
+     - unit wiring, reset synchronizer
+     - none
+     - 1
+   * - ``cb_csr``
+     - ``top/cb_csr.sv``
+     - AXI4-Lite registers, staging writes, doorbell, interrupt
+     - registers, 15 boundary shadows
+     - 1
+   * - ``cb_llr_in``
+     - ``top/cb_llr_in.sv``
+     - stream ingest, two LLR slots, orphan drops, gather arbiter
+     - two ``cb_ram_sp`` of ``SLOT_UNITS`` x 7 rows of 128 bits
+     - 1
+   * - ``cb_sched``
+     - ``top/cb_sched.sv``, ``top/cb_sched_stage.sv``, ``top/cb_sched_rob.sv``
+     - staging registers and doorbell check, job queue, fill binding, pair enumeration, dispatch, reorder buffer, slot release
+     - ``cb_ram_sp`` of 1,024 x 32 (candidates of four jobs), four queued jobs and ``ROB_ENTRIES`` reorder entries in registers
+     - 1
+   * - ``cb_tbl``
+     - ``top/cb_tbl.sv``
+     - table store, image DMA with CRC-32, staging and commit, set map, reference counts, read arbiter
+     - ``cb_ram_sp`` of 1,280 x 128 (20 banks of 64 rows)
+     - 1
+   * - ``cb_out``
+     - ``top/cb_out.sv``
+     - ring indices, record bursts on the AXI4 write channels, job-done and threshold events
+     - eight 256-bit records in registers
+     - 1
+   * - ``cb_core``
+     - ``core/cb_core.sv``
+     - pair hand-over, front-end and decoder sequencing, result register
+     - one pair descriptor, one result
+     - ``NUM_CORES``
+   * - ``cb_rrec``
+     - ``front/cb_rrec.sv``
+     - gather requests, rate recovery, d-domain readout
+     - 512 recovered 10-bit values in registers
+     - one per core
+   * - ``cb_quant``
+     - ``front/cb_quant.sv``
+     - magnitude sum, set choice, table fetch, quantizer
+     - tags of the two table-copy halves
+     - one per core
+   * - ``cb_plan``
+     - ``core/cb_plan.sv``, ``core/cb_plan_frozen.sv``, ``core/cb_plan_info.sv``, ``core/cb_plan_tree.sv``
+     - info set, info map and node schedule of a code, in an active and an idle half
+     - two ``cb_ram_2p`` of 64 x 9 bits (node lists), two info maps of 164 entries in registers
+     - one per core
+   * - ``cb_pe``
+     - ``core/cb_pe.sv``, ``core/cb_pe_lane.sv``, ``core/cb_pe_chan.sv``, ``core/cb_pe_imem.sv``, ``core/cb_pe_tcopy.sv``
+     - 8 lanes of 32 PEs with LUT f and g, channel memory, index memory with pointers, table copy
+     - channel indices and table copy in two halves, index memory of 8 x 510 indices, all in registers
+     - one per core
+   * - ``cb_path``
+     - ``core/cb_path.sv``, ``core/cb_path_ctrl.sv``, ``core/cb_path_sort.sv``, ``core/cb_path_rank.sv``, ``core/cb_path_pen.sv``, ``core/cb_path_crc.sv``, ``core/cb_path_psum.sv``, ``core/cb_path_mem.sv``, ``core/cb_path_post.sv``
+     - decode sequencer, path metrics, sorter, reliability order, partial sums, CRC and RNTI tracking, decoded bits, early termination, final selection
+     - per-path state in registers
+     - one per core
+
+The shared types are in ``pkg/cb_pkg.sv``. ``pkg/cb_rom_pkg.sv`` holds the reliability sequence, the interleaving pattern, the sub-block pattern and the CRC columns. It is generated from the installed py3gpp package by ``scripts/gen_rom_pkg.py``, and ``make rom`` fails when the committed file differs from a fresh one. ``core/cb_dec.sv`` is a wrapper of plan, PE array and path unit for the decoder testbench and is not in the file list.
+
+Memories
+--------
+
+Only three memories are large enough for SRAM macros, and each sits behind ``cb_ram_sp``. The wrapper keeps arrays of up to 4,096 bits in registers and tiles larger ones from the ASAP7 fakeram macros (``fakeram_256x128`` when the width is a multiple of 128, ``fakeram7_256x32`` otherwise). Its read data is valid in the cycle after the request and is held in a register from then on, because the macro output is not defined after a write or an idle cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - words x bits
+     - macros, small build
+     - macros, large build
+   * - LLR slot (two per block)
+     - ``SLOT_UNITS`` x 7 x 128
+     - 2 x 2 ``fakeram_256x128``
+     - 2 x 4 ``fakeram_256x128``
+   * - candidate RAM
+     - 1,024 x 32
+     - 4 ``fakeram7_256x32``
+     - 4 ``fakeram7_256x32``
+   * - table store
+     - 1,280 x 128
+     - 5 ``fakeram_256x128``
+     - 5 ``fakeram_256x128``
+
+The node lists of the plan use ``cb_ram_2p``, which is always built from registers and reads the old word when a read and a write meet on one address. Every other store in a core (recovered values, channel indices, table copy, index memory, partial sums, decoded bits) is a register array, because it is read across all paths or all 32 PEs in every cycle.
+
+Data flow of one pair
+---------------------
+
+A pair passes through the block in the following steps.
+
+1. The host stages a job and writes ``DOORBELL``. Candidate words went into the candidate RAM at the queue position of the next job as they were staged. ``cb_sched_stage`` checks the header in three cycles (group pair counts, total, decision), and ``cb_csr`` holds the write response until the result is known. An accepted job enters the four-entry queue.
+2. ``cb_llr_in`` writes each accepted beat, one cycle later, into the slot that its fill took. The job at the head of the queue binds a complete fill with its tag.
+3. ``cb_sched`` fetches the head job's candidates into a two-entry buffer and walks each size mask, lowest size first, at most one pair a cycle. The pair register holds the pair until it leaves. A valid pair is dispatched to a free online core, chosen round-robin, when a reorder entry is free. The dispatched descriptor carries the table snapshot that ``cb_tbl`` presents in that cycle. An invalid pair takes a reorder entry that is already complete and goes to no core.
+4. The core's ``cb_rrec`` requests the candidate's 7 x level beats through the gather port and accumulates them into the d-domain store, while ``cb_quant`` sums their magnitudes. ``cb_plan`` builds the code plan in its idle half at the same time.
+5. ``cb_quant`` chooses the set, copies the set's table rows from the table store into the PE array's idle table half, then reads the recovered values one row of 32 a cycle and writes their indices into the idle channel half.
+6. When the front end is done, the plan is ready, the decoder is idle and the result register is empty, the core swaps all idle halves in (``swap``) and starts ``cb_path``. The front end then takes the next pair while this one decodes.
+7. ``cb_path`` drives the PE array node by node, and its result goes to the core's result register, which writes it into the pair's reorder entry.
+8. The reorder buffer hands complete entries to ``cb_out`` in pair order. ``cb_out`` packs them into bursts, and ``RING_WR`` advances when a burst's write response arrives.
+
+Register block
+--------------
+
+``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. Reads and writes never wait for each other, which gives the read-first order of the interface specification when both are accepted in one cycle. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
+
+LLR ingest
+----------
+
+A fill takes the lower free slot when its first beat is accepted. Beats then go through one write register into the slot RAM, with -128 replaced by -127 and bytes 12 to 15 of the seventh beat cleared. The unit counts complete units and drops beats past ``SLOT_UNITS`` x 7. The orphan rules of the interface specification are evaluated in the cycle the scheduler binds (``bind_drop``) or waits at the head of the queue (``wait_drop``).
+
+Gather requests of the cores are granted round-robin, one beat a cycle for the whole block. The granted unit and beat are turned into a row address (8u - u + b, to avoid a multiplier) and registered, the slot RAM is read in the next cycle, and the data is registered once more, so a core sees its beat three cycles after its grant. A slot is written only while a fill is in progress and read only while it is bound, and a fill never goes into a bound slot, so the two never meet on one RAM.
+
+Scheduler
+---------
+
+The queue holds the staging registers of four jobs in registers and their candidates in the candidate RAM, addressed by queue position and candidate index. Staging writes have priority on the RAM port, and the fetch of the head job's candidates waits for them. The written flags and size masks of all 256 candidates are mirrored in registers, so the doorbell check counts pairs in 16 groups of 16 candidates in its first cycle and adds the groups in its second.
+
+The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs leave the pair register. Each entry keeps the job context (tag, pair number, candidate, size index, list size, A', last pair of the job) and is completed by the core result addressed by ``rob_idx``. The head entry is offered to ``cb_out`` when it is complete, and the record is assembled from context and result without a register stage. A counter per slot tracks the pairs dispatched from the slot less the gathers finished. A slot is released when its job has emitted its last pair and the counter is zero.
+
+Table store
+-----------
+
+The loader state machine has the states ``LOAD_IDLE``, ``LOAD_ADDR``, ``LOAD_DATA`` and ``LOAD_CHECK``. A load takes the lowest free bank, where a bank is free when it is neither mapped nor staged nor held by a reference count nor being loaded. It reads the image as four bursts of 16 beats, writes every beat into the store and folds beats 0 to 62 into a CRC-32 that processes one 128-bit beat a cycle. A read error ends the load at the end of its burst. ``LOAD_CHECK`` compares the CRC with beat 63 and stages the bank for its set.
+
+A commit writes the set map, the boundaries and the generation in one cycle. The snapshot presented to the scheduler is the registered state, so a pair dispatched in the commit cycle sees the state before it. Each bank has a 6-bit reference count. A dispatch adds one to the bank of every set mapped in the snapshot, and a core that hands its result back subtracts one for every set mapped in the pair's snapshot. Each bank also has a load serial, incremented when a load into it starts, so that a core can tell a reloaded bank from the image it already holds.
+
+The store port gives an image beat priority over core reads, and grants core reads round-robin. Read data reaches the core two cycles after the grant.
+
+Record writer
+-------------
+
+``cb_out`` buffers up to eight records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. The burst size is the smallest of the buffered records, the records up to the first job end, the ring space below ``RING_RD``, the records to the end of the ring and the records to the next 4 KB boundary. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
+
+Decoder core
+------------
+
+A core holds one pair in its front end and one in its decoder. The front end, the plan, the channel memory and the table copy have an active half, read by the decoder, and an idle half, written for the next pair. The ``swap`` pulse exchanges them. A no-table pair swaps as well, so that its plan leaves the idle half, but it goes straight to the result register. The result register is released by the reorder buffer in the cycle it is valid, and the same handshake returns the pair's snapshot to the reference counts.
+
+Rate recovery
+   ``cb_rrec`` issues one gather request a cycle while granted. Each returned beat is registered, then its up to 16 LLRs are rotated into the 16 lanes of the d-domain store (32 rows of 16 values, which a beat touches in at most two rows), the old values are read, and the sums are written in the next cycle. Two consecutive beats never touch the same value because N is at least 32, so the write of one beat overlaps the read of the next. Positions that no LLR reached read as 0 (puncturing) or +511 (shortening). The readout returns one row of 32 values in the d domain a cycle, selected from the store by a constant table per N and row that is built at elaboration from the sub-block pattern.
+
+Set choice and quantizer
+   ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level. In ``StPrepare`` the 56 table rows are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished.
+
+Code plan
+   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries.
+
+PE array
+   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) looks up the 3-bit f magnitude and both g entries of the stage's tables for each of its 32 PEs and picks the g entry late by the sign agreement, then clamps to 3 in 3-bit mode. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
+
+Index memory and lazy copy
+   ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
+
+Sequencer
+   ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StRank``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the penalty sums of ``cb_path_pen`` and make one fork step. Rate-1 and SPC nodes take the order of the 8 least reliable positions from ``cb_path_rank`` and make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter.
+
+Sorter
+   ``cb_path_sort`` keeps the L best of 16 candidates. The candidate sums are added in front of its first register. Stage 1 compares every pair of candidates, with ties going to the lower index (the order of 2p + b). Stage 2 counts each candidate's rank and places rank s into slot s. The kept list appears two cycles after the candidates. An assertion checks every output against the candidates it came from.
+
+Partial sums, decoded bits and CRC
+   ``cb_path_psum`` keeps one copy of the left partial sums of levels 0 to 7 per path with a pointer per path and level, and forms the partial-sum input of a g chunk from the last node's decisions and the stored levels. ``cb_path_mem`` keeps the decoded info bits of each path in 22 segments of 8 bits with a pointer per path and segment. ``cb_path_crc`` keeps a 24-bit accumulator, a fail flag and an 8-bit RNTI mask per path. All three copy their parents' state (or pointers) on a fork, in the same cycle as the index memory.
+
+Post-decision checks
+   After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. It waits one cycle for the registered best metrics and then checks for an early stop (every path failed, or the best metric above the checkpoint threshold). These steps overlap the operations of the next node, and the sequencer waits for them only before its next fork or commit. The checks are skipped after the last node.
+
+Rank and result
+   After the last node the sequencer picks the best passing path, or the best path when none passes, with a tree of comparisons that gives ties to the lower slot. It then reads the winner's decoded bits one segment of 8 a cycle into the payload register and names the lowest RNTI left in its mask. The cycle count runs from the first operation to the result.
+
+Reset and clock
+---------------
+
+``rst_ni`` is asserted asynchronously and released through ``cb_reset_sync``, two flip-flops on ``clk_i``, and the synchronized reset goes to every unit. Every control register has an asynchronous reset, while memories and data registers that are qualified by a reset valid bit have none. After the release, ``cb_csr`` raises its ready signals one cycle later and ``cb_llr_in`` raises ``tready`` one cycle later, and ``cb_tbl`` and ``cb_out`` start no transfer until they are asked to. The SDC declares ``rst_ni`` a false path, because it feeds only the synchronizer.
+
+The block has one clock and no gated clocks. The clock-gate wrapper ``cb_clock_gate`` exists in ``rtl/common`` but is not instantiated.
+
+Timing and area
+---------------
+
+The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for each unit at its default parameters (one core, 64 units, 4 reorder entries), and from ``make synth TOP=cb_top SYNTH_BUILD=small`` for the small build. Synthesis uses the slow-corner ASAP7 libraries, the 2,604 ps clock of ``syn/cb.sdc`` and 20 % of the period as input and output delay on every port of the synthesized top. Area is cell area in µm², macros included. Synthesis does not time hold, and no layout has been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top
+     - cells
+     - registers
+     - area (µm²)
+     - worst setup slack (ps)
+   * - ``cb_csr``
+     - 2,002
+     - 455
+     - 318
+     - 1,165
+   * - ``cb_llr_in``
+     - 2,042
+     - 613
+     - 5,825
+     - 786
+   * - ``cb_sched``
+     - 17,545
+     - 3,930
+     - 3,962
+     - 294
+   * - ``cb_tbl``
+     - 7,733
+     - 1,052
+     - 8,017
+     - -153
+   * - ``cb_out``
+     - 8,326
+     - 2,236
+     - 1,227
+     - 267
+   * - ``cb_rrec``
+     - 32,285
+     - 6,641
+     - 4,472
+     - 643
+   * - ``cb_quant``
+     - 7,893
+     - 809
+     - 1,086
+     - 805
+   * - ``cb_plan``
+     - 62,766
+     - 12,897
+     - 9,487
+     - 49
+   * - ``cb_pe``
+     - 274,236
+     - 34,500
+     - 37,186
+     - -169
+   * - ``cb_path``
+     - 157,499
+     - 10,115
+     - 20,013
+     - -59
+   * - ``cb_core``
+     - 546,035
+     - 66,196
+     - 75,055
+     - -1,820
+   * - ``cb_top``, small build
+     - 577,618
+     - 74,058
+     - 93,874
+     - -979
+
+The small build does not meet the clock. Its worst paths run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the figure for ``cb_core`` and the one for ``cb_top`` differ by more than their logic does. The other paths that miss at unit level are these:
+
+* ``cb_tbl``: the CRC-32 of a whole 128-bit beat in one cycle, from ``m_axi_rdata_i`` to ``crc_q``. It starts at a block port, so it stays in the full design.
+* ``cb_pe``: from ``op_level_i`` through the level decode, the index-memory read and the LUT lookup to the lane results and the index memory. Inside the core this path starts at a register of the path unit.
+
+The large build has not been synthesized yet. It passes ``make lint`` and ``make elab`` like the small one.
+
+The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - target
+     - measured by
+   * - full decode, N = 512, K = 164, L = 8
+     - 614 to 624 cycles
+     - 1,500
+     - ``make core-test``, ``make test-cb-dec``, ``make top-test-b``, ``make top-long`` (seed 1)
+   * - 64 such decodes on the small build, doorbell to last write response
+     - 39,772 cycles at level 4, 40,412 at level 16
+     - 110,000
+     - ``make top-test-b`` and ``make top-long`` (seed 1)
