@@ -179,14 +179,14 @@ module cb_csr
   logic [7:0]                err_events;
   logic [7:0]                err_clear;
   logic                      doorbell_refused;
-  logic                      unused_addr_bits;
   logic [15:0][BoundaryW-1:0] boundary_shadow_pad;
   logic [15:0][BoundaryW-1:0] boundary_active_pad;
 
   // Accept address and data separately
   assign s_axil_awready_o = up_q && !aw_held_q;
   assign s_axil_wready_o = up_q && !w_held_q;
-  assign s_axil_arready_o = up_q && !rvalid_q;
+  // A read waits while an accepted write is still to be performed, so accesses keep their order
+  assign s_axil_arready_o = up_q && !rvalid_q && !(aw_held_q && w_held_q);
   assign s_axil_bvalid_o = bvalid_q;
   assign s_axil_bresp_o = bresp_q;
   assign s_axil_rvalid_o = rvalid_q;
@@ -197,7 +197,7 @@ module cb_csr
   assign wr_fire = aw_held_q && w_held_q && !bvalid_q && !doorbell_wait_q;
   assign wr_addr = {aw_addr_q[15:2], 2'b00};
   assign wr_data = w_data_q;
-  assign wr_strb_ok = (w_strb_q == 4'hf);
+  assign wr_strb_ok = (w_strb_q == 4'hf) && (aw_addr_q[1:0] == 2'b00);
   assign in_stage_wr = (wr_addr >= AddrStageBase) && (wr_addr <= AddrStageEnd);
 
   // Decide the write response
@@ -302,6 +302,10 @@ module cb_csr
         rd_ok = 1'b0;
       end
     endcase
+    if (s_axil_araddr_i[1:0] != 2'b00) begin
+      rd_value = '0;
+      rd_ok = 1'b0;
+    end
   end
 
   // Collect interrupt and error events
@@ -460,9 +464,6 @@ module cb_csr
     commit_mask_o = wr_data[NumSets-1:0];
     abort_o = wr_fire && wr_ok && (wr_addr == AddrAbort);
   end
-
-  // Byte offsets within a word carry no meaning
-  assign unused_addr_bits = ^{s_axil_araddr_i[1:0], aw_addr_q[1:0]};
 
   // Register outputs
   assign stop_o = stop_q;
