@@ -121,7 +121,7 @@ A pair passes through the block in the following steps.
 Register block
 --------------
 
-``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. Reads and writes never wait for each other, which gives the read-first order of the interface specification when both are accepted in one cycle. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
+``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. Reads and writes never wait for each other, which gives the read-first order of the interface specification when both are accepted in one cycle. Note that a write is performed at the earliest in the cycle after its acceptance, so a read accepted in that cycle still returns the old value. Address bits 1 and 0 are ignored on both channels. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
 
 LLR ingest
 ----------
@@ -133,7 +133,7 @@ Gather requests of the cores are granted round-robin, one beat a cycle for the w
 Scheduler
 ---------
 
-The queue holds the staging registers of four jobs in registers and their candidates in the candidate RAM, addressed by queue position and candidate index. Staging writes have priority on the RAM port, and the fetch of the head job's candidates waits for them. The written flags and size masks of all 256 candidates are mirrored in registers, so the doorbell check counts pairs in 16 groups of 16 candidates in its first cycle and adds the groups in its second.
+The queue keeps the header, size and RNTI words of four jobs in registers and their candidates in the candidate RAM, addressed by queue position and candidate index. Staging writes have priority on the RAM port, and the fetch of the head job's candidates waits for them. The written flags and size masks of all 256 candidates are mirrored in registers, so the doorbell check counts pairs in 16 groups of 16 candidates in its first cycle and adds the groups in its second.
 
 The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs leave the pair register. Each entry keeps the job context (tag, pair number, candidate, size index, list size, A', last pair of the job) and is completed by the core result addressed by ``rob_idx``. The head entry is offered to ``cb_out`` when it is complete, and the record is assembled from context and result without a register stage. A counter per slot tracks the pairs dispatched from the slot less the gathers finished. A slot is released when its job has emitted its last pair and the counter is zero.
 
@@ -267,10 +267,10 @@ The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for ea
      - 93,874
      - -979
 
-The small build does not meet the clock. Its worst paths run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the figure for ``cb_core`` and the one for ``cb_top`` differ by more than their logic does. The other paths that miss at unit level are these:
+The small build does not meet the clock. Its worst paths run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the figure for ``cb_core`` and the one for ``cb_top`` differ by more than their logic does. Two more paths miss the clock at unit level.
 
-* ``cb_tbl``: the CRC-32 of a whole 128-bit beat in one cycle, from ``m_axi_rdata_i`` to ``crc_q``. It starts at a block port, so it stays in the full design.
-* ``cb_pe``: from ``op_level_i`` through the level decode, the index-memory read and the LUT lookup to the lane results and the index memory. Inside the core this path starts at a register of the path unit.
+* In ``cb_tbl``, the CRC-32 of a whole 128-bit beat is computed in one cycle, from ``m_axi_rdata_i`` to ``crc_q``. This path starts at a block port, so it stays in the full design.
+* In ``cb_pe``, the path runs from ``op_level_i`` through the level decode, the index-memory read and the LUT lookup to the lane results and the index memory. Inside the core it starts at a register of the path unit.
 
 The large build has not been synthesized yet. It passes ``make lint`` and ``make elab`` like the small one.
 
