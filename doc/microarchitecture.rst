@@ -121,7 +121,7 @@ A pair passes through the block in the following steps.
 Register block
 --------------
 
-``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. Reads and writes never wait for each other, which gives the read-first order of the interface specification when both are accepted in one cycle. Note that a write is performed at the earliest in the cycle after its acceptance, so a read accepted in that cycle still returns the old value. Address bits 1 and 0 are ignored on both channels. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
+``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. A write is performed at the earliest in the cycle after both halves are accepted, so ``arready`` stays low while both halves are held, to keep reads behind every accepted write. A read accepted in the same cycle as the second half of a write is performed first, as the interface specification requires. An access whose address bits 1 and 0 are not zero is not performed and gets SLVERR. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
 
 LLR ingest
 ----------
@@ -207,10 +207,10 @@ The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for ea
      - area (µm²)
      - worst setup slack (ps)
    * - ``cb_csr``
-     - 2,002
-     - 455
-     - 318
-     - 1,165
+     - 2,007
+     - 457
+     - 319
+     - 1,195
    * - ``cb_llr_in``
      - 2,042
      - 613
