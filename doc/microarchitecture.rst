@@ -80,7 +80,7 @@ The shared types are in ``pkg/cb_pkg.sv``. ``pkg/cb_rom_pkg.sv`` holds the relia
 Memories
 --------
 
-Only three memories are large enough for SRAM macros, and each sits behind ``cb_ram_sp``. The wrapper keeps arrays of up to 4,096 bits in registers and tiles larger ones from the ASAP7 fakeram macros (``fakeram_256x128`` when the width is a multiple of 128, ``fakeram7_256x32`` otherwise). Its read data is valid in the cycle after the request and is held in a register from then on, because the macro output is not defined after a write or an idle cycle.
+Three memories are built from SRAM macros, each behind ``cb_ram_sp``. The wrapper keeps arrays of up to 4,096 bits in registers and tiles larger ones from the ASAP7 fakeram macros (``fakeram_256x128`` when the width is a multiple of 128, ``fakeram7_256x32`` otherwise). Its read data is valid in the cycle after the request and is held in a register from then on, because the macro output is not defined after a write or an idle cycle.
 
 .. list-table::
    :header-rows: 1
@@ -262,10 +262,10 @@ The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for ea
      - 75,055
      - -1,820
    * - ``cb_top``, small build
-     - 577,618
-     - 74,058
-     - 93,874
-     - -979
+     - 578,663
+     - 74,060
+     - 94,073
+     - -964
 
 The small build does not meet the clock. Its worst paths run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the figure for ``cb_core`` and the one for ``cb_top`` differ by more than their logic does. Two more paths miss the clock at unit level.
 

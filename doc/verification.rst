@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is checked against a bit-exact transaction model written from the interface specification and the decoder algorithm document. The model predicts every field of every result record, except the cycle count. Unit testbenches that do not use the model carry their own reference, written from the same documents. A floating-point CA-SCL model and a frame generator built on py3gpp give the independent side: they check the code construction, rate recovery and decoding that the bit-exact model implements. Every check prints its progress and ends with a pass or fail line, and a make target fails on any failure.
+The block is checked against a bit-exact transaction model written from the interface specification and the decoder algorithm document. The model predicts every field of every result record, except the cycle count. Unit testbenches that do not use the model carry their own reference, written from the same documents. A floating-point CA-SCL model and a frame generator built on py3gpp are the independent side, against which the code construction, rate recovery and decoding of the bit-exact model are checked. Every check prints its progress and ends with a pass or fail line, and a make target fails on any failure.
 
 Models and generators
 ---------------------
@@ -14,7 +14,7 @@ Models and generators
      - content
    * - bit-exact model
      - ``dv/model/cbm``
-     - C++ with a C interface: code parameters and frozen set, rate recovery, set choice, quantizer, the list decoder on 4-bit indices, and whole job records from staging words, a fill and a table snapshot. It is called through ctypes from Python and through DPI-C from the testbenches. Its constant tables are generated from py3gpp by ``gen_cbm_rom.py``.
+     - C++ model with a C interface. It covers code parameters and frozen set, rate recovery, set choice, quantizer, the list decoder on 4-bit indices, and whole job records from staging words, a fill and a table snapshot. It is called through ctypes from Python and through DPI-C from the testbenches. Its constant tables are generated from py3gpp by ``gen_cbm_rom.py``.
    * - floating-point model
      - ``dv/model/float``
      - C++ CA-SCL decoder on d-domain LLRs, L from 1 to 8, with exact or min-sum f, and a ctypes binding
@@ -25,7 +25,7 @@ Models and generators
      - ``tables/``
      - NumPy generator of the uniform and information-bottleneck table images, the image packer and reader, and the committed images and boundaries
 
-The bit-exact model follows the decoder algorithm document in one respect that is easy to miss. The stop checks do not run after the last node (``cbm_set_terminate_on_last`` turns them on for experiments).
+As the decoder algorithm document requires, the bit-exact model runs no stop check after the last node. ``cbm_set_terminate_on_last`` turns that check on for experiments.
 
 Unit testbenches
 ----------------
@@ -72,7 +72,7 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
 Core testbench
 --------------
 
-``dv/tb/core/cb_core_tb.sv`` runs one ``cb_core`` through a sequence of pairs written by ``gen_core_cases.py``. A sequence mixes clean, noisy, noise-only, all-zero, saturated and random candidates over every level, DCI sizes on both sides of every rate-matching switch, PBCH, all list sizes, forced sets, unmapped sets and banks with random tables that make every LUT entry and threshold matter. The testbench models the LLR slot and table store ports with a fixed read latency and random grants, and applies random backpressure on the result. It compares every result field with the model (the cycle count only against zero), checks that each released snapshot is the one dispatched with the pair, and counts gather completions per slot. At the end it prints the pairs per code class, the cycle statistics and the worst full decode at N = 512, K = 164, L = 8, which fails the run when it exceeds ``CORE_BUDGET`` (1,500). Sequences that once failed are kept in ``dv/tests/cases/core_*.txt`` and run by ``make core-saved``.
+``dv/tb/core/cb_core_tb.sv`` runs one ``cb_core`` through a sequence of pairs written by ``gen_core_cases.py``. A sequence mixes clean, noisy, noise-only, all-zero, saturated and random candidates over every level, DCI sizes on both sides of every rate-matching switch, PBCH, all list sizes, forced sets, unmapped sets and banks with random tables that make every LUT entry and threshold matter. The testbench models the LLR slot and table store ports with a fixed read latency and random grants, and applies random backpressure on the result. It compares every result field but the cycle count with the model, checks that each released snapshot is the one dispatched with the pair, and counts gather completions per slot. At the end it prints the pairs per code class, the cycle statistics and the worst full decode at N = 512, K = 164, L = 8, which fails the run when it exceeds ``CORE_BUDGET`` (1,500). Sequences that once failed are kept in ``dv/tests/cases/core_*.txt`` and run by ``make core-saved``.
 
 Top-level testbench
 -------------------
@@ -182,7 +182,7 @@ The runs below were made on the committed design with seed 1.
      - outcome
    * - ``make rom lint elab``
      - pass, both builds
-   * - ``make test``, models, generators, tables and unit tests
+   * - the model, generator, table and unit targets of ``make test``
      - pass
    * - ``make core-test``, ``make core-saved``
      - pass, worst full decode 624 cycles
@@ -200,8 +200,8 @@ Not yet verified
 
 * The large build is checked by ``lint``, ``elab`` and the unit tests of ``cb_llr_in`` and ``cb_sched``, but no testbench runs ``cb_top`` with four cores. The target of 256 decodes in 110,000 cycles is therefore not measured.
 * Core drain, job abort and the job deadline are not built, so ``CORE_ONLINE``, ``ABORT``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, and the aborted and skipped statuses never occur.
-* The accuracy targets (block error rate against the floating-point decoder over 20,000 frames a point), the false-alarm rate over 200,000 noise-only decodes and RTL agreement on 2,000 frames per point have no target yet.
+* The accuracy targets (block error rate against the floating-point decoder over 20,000 frames a point), the false-alarm rate over 200,000 noise-only decodes and RTL agreement on 2,000 frames per point have no make target yet.
 * The early-termination share on noise-only candidates is printed by ``core-test`` but not checked. At seed 1 it is 81 % of a full decode, with the testbench's table images, which mostly disable the checkpoints. A measurement with the committed sets has not been made.
 * ``model-agree`` compares at L = 1 on repetition codes and PBCH only, because the py3gpp decoder works at N = 512 without pre-freezing. The list decoders of both models are compared with no outside implementation.
-* The mutants of ``cb_csr``, ``cb_tbl`` and ``cb_top`` are not in CI. They wait for the top-level test to pass.
+* The mutants of ``cb_csr``, ``cb_tbl`` and ``cb_top`` are run only by ``mutants-all``, not by the ``mutants`` target of CI.
 * There are no coverage or formal targets, no run from random initial state in CI, no simulation of a synthesized netlist and no layout or equivalence check.
