@@ -149,7 +149,7 @@ Fills therefore must arrive in the order of their jobs. A job whose fill never a
 Register map
 ------------
 
-Registers are 32 bits wide at 4-byte aligned addresses. A register is written as a whole word. A write with any ``wstrb`` bit clear is ignored and gets SLVERR. An access to an address that is not listed gets SLVERR, and a read of one returns 0. Reserved bits read as 0 and are ignored on writes. The AW and W channels may arrive in either order. Writes are performed one at a time in the order in which they are accepted, and so are reads. A read and a write accepted in the same cycle are performed read first.
+Registers are 32 bits wide at 4-byte aligned addresses. A register is written as a whole word. A write with any ``wstrb`` bit clear is ignored and gets SLVERR. An access to an address that is not listed, or that is not 4-byte aligned, gets SLVERR, and a read of one returns 0. A write to a read-only register is ignored and gets SLVERR, and so is a read of a write-only register, which returns 0. Reserved bits read as 0 and are ignored on writes. The AW and W channels may arrive in either order. Writes are performed one at a time in the order in which they are accepted, and so are reads. A read and a write accepted in the same cycle are performed read first.
 
 .. list-table::
    :header-rows: 1
