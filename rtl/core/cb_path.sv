@@ -70,10 +70,13 @@ module cb_path
   logic [CountW-1:0] sorted_count;
 
   logic rank_valid;
+  logic rank_spc;
+  logic [MaxL-1:0][1:0][MetricEntryW-1:0] lead_penalty;
+  logic [MaxL-1:0] lead_parity;
   logic ranked_valid;
   logic [MaxL-1:0][MaxL-1:0][PosW-1:0] ranked_order;
   logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] ranked_penalty;
-  logic [MaxL-1:0][PeWidth-1:0] ranked_hard;
+  logic [MaxL-1:0][PeWidth-1:0] ranked_beta;
 
   logic [3:0] beta_level;
   logic [MaxL-1:0][PeWidth-1:0] beta;
@@ -95,6 +98,7 @@ module cb_path
   logic commit_last;
   logic post_clear;
   logic post_busy;
+  logic post_walk;
   logic early_stop;
   logic [MetricW-1:0] stop_metric;
   logic best_active_found;
@@ -149,10 +153,13 @@ module cb_path
       .sorted_bit_i        (sorted_bit),
       .sorted_metric_i     (sorted_metric),
       .rank_valid_o        (rank_valid),
+      .rank_spc_o          (rank_spc),
+      .lead_penalty_i      (lead_penalty),
+      .lead_parity_i       (lead_parity),
       .ranked_valid_i      (ranked_valid),
       .ranked_order_i      (ranked_order),
       .ranked_penalty_i    (ranked_penalty),
-      .ranked_hard_i       (ranked_hard),
+      .ranked_beta_i       (ranked_beta),
       .beta_level_o        (beta_level),
       .beta_o              (beta),
       .crc_init_o          (crc_init),
@@ -165,6 +172,7 @@ module cb_path
       .commit_last_o       (commit_last),
       .post_clear_o        (post_clear),
       .post_busy_i         (post_busy),
+      .post_walk_i         (post_walk),
       .early_stop_i        (early_stop),
       .stop_metric_i       (stop_metric),
       .best_active_found_o (best_active_found),
@@ -205,6 +213,7 @@ module cb_path
       .best_active_metric_i(best_active_metric),
       .best_passing_found_i(best_passing_found),
       .busy_o              (post_busy),
+      .walk_o              (post_walk),
       .early_stop_o        (early_stop),
       .stop_metric_o       (stop_metric),
       .read_seg_i          (read_seg),
@@ -241,16 +250,19 @@ module cb_path
   );
 
   cb_path_rank u_rank (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (rank_valid),
-      .level_i     (node_level),
-      .metric_tbl_i(metric_tbl),
-      .alpha_i     (res_i),
-      .out_valid_o (ranked_valid),
-      .order_o     (ranked_order),
-      .penalty_o   (ranked_penalty),
-      .hard_o      (ranked_hard)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (rank_valid),
+      .level_i       (node_level),
+      .spc_i         (rank_spc),
+      .metric_tbl_i  (metric_tbl),
+      .alpha_i       (res_i),
+      .lead_penalty_o(lead_penalty),
+      .lead_parity_o (lead_parity),
+      .out_valid_o   (ranked_valid),
+      .order_o       (ranked_order),
+      .penalty_o     (ranked_penalty),
+      .beta_o        (ranked_beta)
   );
 
   cb_path_psum u_psum (

@@ -49,10 +49,13 @@ module cb_path_ctrl
     input  logic        [      MaxL-1:0][ MetricW-1:0]                   sorted_metric_i,
     // Reliability order
     output logic                                                         rank_valid_o,
+    output logic                                                         rank_spc_o,
+    input  logic        [      MaxL-1:0][         1:0][MetricEntryW-1:0] lead_penalty_i,
+    input  logic        [      MaxL-1:0]                                 lead_parity_i,
     input  logic                                                         ranked_valid_i,
     input  logic        [      MaxL-1:0][    MaxL-1:0][        PosW-1:0] ranked_order_i,
     input  logic        [      MaxL-1:0][    MaxL-1:0][MetricEntryW-1:0] ranked_penalty_i,
-    input  logic        [      MaxL-1:0][ PeWidth-1:0]                   ranked_hard_i,
+    input  logic        [      MaxL-1:0][ PeWidth-1:0]                   ranked_beta_i,
     // Partial sums
     output logic        [           3:0]                                 beta_level_o,
     output logic        [      MaxL-1:0][ PeWidth-1:0]                   beta_o,
@@ -67,6 +70,7 @@ module cb_path_ctrl
     output logic                                                         commit_last_o,
     output logic                                                         post_clear_o,
     input  logic                                                         post_busy_i,
+    input  logic                                                         post_walk_i,
     input  logic                                                         early_stop_i,
     input  logic        [   MetricW-1:0]                                 stop_metric_i,
     output logic                                                         best_active_found_o,
@@ -95,7 +99,6 @@ module cb_path_ctrl
     StIdle,
     StIssue,
     StResult,
-    StRank,
     StSort,
     StApply,
     StZero,
@@ -123,7 +126,8 @@ module cb_path_ctrl
   logic res_node_q;
   logic [StepW-1:0] step_d, step_q;
   logic [StepW-1:0] step_last_d, step_last_q;
-  logic rank_ready_q;
+  logic lead_step_d, lead_step_q;
+  logic rank_wait_q;
   logic [3:0] node_level_q;
   logic [7:0] info_next_d, info_next_q;
   logic [3:0] beta_level_d, beta_level_q;
@@ -234,17 +238,16 @@ module cb_path_ctrl
 
   // Sequence the decode
   always_comb begin
-    logic [MaxL-1:0][MetricW-1:0] base_pm;
-    logic parity;
     logic [PosW-1:0] first_pos;
     logic [PosW-1:0] step_pos;
     logic [PathIdxW-1:0] parent;
+    logic [PeWidth-1:0] parent_beta;
     logic [StepW-1:0] next_step;
 
-    parity = 1'b0;
     first_pos = '0;
     step_pos = '0;
     parent = '0;
+    parent_beta = '0;
     state_d = state_q;
     node_idx_d = node_idx_q;
     offset_d = offset_q;
@@ -253,6 +256,7 @@ module cb_path_ctrl
     op_g_d = op_g_q;
     step_d = step_q;
     step_last_d = step_last_q;
+    lead_step_d = lead_step_q;
     info_next_d = info_next_q;
     beta_level_d = beta_level_q;
     active_d = active_q;
@@ -281,7 +285,6 @@ module cb_path_ctrl
     done_o = 1'b0;
     apply_now = 1'b0;
     commit = 1'b0;
-    base_pm = pm_q;
     next_step = step_q + 1'b1;
     for (int unsigned s = 0; s < MaxL; s++) begin
       fork_parent_o[s] = PathIdxW'(s);
@@ -344,62 +347,50 @@ module cb_path_ctrl
             step_last_d = '0;
             state_d = StSort;
           end
+          // Offer the first flips from the two smallest costs, ahead of the full order
           NODE_RATE1, NODE_SPC: begin
+            for (int unsigned p = 0; p < MaxL; p++) begin
+              toggled_d[p] = node_i.cls == NODE_SPC && lead_parity_i[p];
+              cand_valid_d[2*p] = active_q[p];
+              cand_valid_d[2*p+1] = active_q[p];
+              cand_base_d[2*p] = pm_q[p];
+              cand_base_d[2*p+1] = pm_q[p];
+              cand_delta_d[2*p] = toggled_d[p] ? MetricW'(lead_penalty_i[p][0]) : '0;
+              if (node_i.cls != NODE_SPC) begin
+                cand_delta_d[2*p+1] = MetricW'(lead_penalty_i[p][0]);
+              end else if (toggled_d[p]) begin
+                cand_delta_d[2*p+1] = MetricW'(lead_penalty_i[p][1]);
+              end else begin
+                cand_delta_d[2*p+1] =
+                    MetricW'(lead_penalty_i[p][0]) + MetricW'(lead_penalty_i[p][1]);
+              end
+            end
+            if (node_i.cls == NODE_SPC) begin
+              step_d = StepW'(1);
+              step_last_d = (node_size_clip < (PosW + 1)'(list_count_q)) ?
+                  StepW'(node_size_clip - 1'b1) : StepW'(list_count_q - 1'b1);
+            end else begin
+              step_d = '0;
+              step_last_d = (node_size_clip < (PosW + 1)'(list_count_q - 1'b1)) ?
+                  StepW'(node_size_clip - 1'b1) : StepW'(list_count_q - 2'd2);
+            end
             rank_valid_o = 1'b1;
-            state_d = StRank;
+            lead_step_d = 1'b1;
+            sort_go_d = 1'b1;
+            state_d = StSort;
           end
           default: state_d = StZero;
         endcase
       end
 
-      // Take the order, settle SPC parity and offer the first flips
-      StRank: begin
-        if ((ranked_valid_i || rank_ready_q) && !post_busy_i && !early_stop_i) begin
-          for (int unsigned p = 0; p < MaxL; p++) begin
-            order_d[p] = ranked_order_i[p];
-            flip_d[p] = ranked_penalty_i[p];
-            first_pos = ranked_order_i[p][0];
-            parity = ^ranked_hard_i[p];
-            if (node_i.cls == NODE_SPC && parity) begin
-              beta_d[p] = ranked_hard_i[p] ^ (PeWidth'(1) << first_pos);
-              base_pm[p] = pm_q[p] + MetricW'(ranked_penalty_i[p][0]);
-              toggled_d[p] = 1'b1;
-            end else begin
-              beta_d[p] = ranked_hard_i[p];
-              toggled_d[p] = 1'b0;
-            end
-            if (active_q[p]) begin
-              pm_d[p] = base_pm[p];
-            end
-            cand_valid_d[2*p] = active_q[p];
-            cand_valid_d[2*p+1] = active_q[p];
-            cand_base_d[2*p] = base_pm[p];
-            cand_base_d[2*p+1] = base_pm[p];
-            cand_delta_d[2*p] = '0;
-            if (node_i.cls == NODE_SPC) begin
-              cand_delta_d[2*p+1] =
-                  flip_delta(ranked_penalty_i[p][1], ranked_penalty_i[p][0], toggled_d[p]);
-            end else begin
-              cand_delta_d[2*p+1] = MetricW'(ranked_penalty_i[p][0]);
-            end
-          end
-          if (node_i.cls == NODE_SPC) begin
-            step_d = StepW'(1);
-            step_last_d = (node_size_clip < (PosW + 1)'(list_count_q)) ?
-                StepW'(node_size_clip - 1'b1) : StepW'(list_count_q - 1'b1);
-          end else begin
-            step_d = '0;
-            step_last_d = (node_size_clip < (PosW + 1)'(list_count_q - 1'b1)) ?
-                StepW'(node_size_clip - 1'b1) : StepW'(list_count_q - 2'd2);
-          end
-          sort_go_d = 1'b1;
-          state_d   = StSort;
-        end
-      end
-
+      // Take the full order while the first flips are sorted
       StSort: begin
+        if (ranked_valid_i) begin
+          order_d = ranked_order_i;
+          flip_d  = ranked_penalty_i;
+        end
         if (sorted_valid_i) begin
-          if (!post_busy_i && !early_stop_i) begin
+          if (!post_walk_i && !early_stop_i) begin
             apply_now = 1'b1;
           end else begin
             state_d = StApply;
@@ -408,13 +399,13 @@ module cb_path_ctrl
       end
 
       StApply: begin
-        if (!post_busy_i && !early_stop_i) begin
+        if (!post_walk_i && !early_stop_i) begin
           apply_now = 1'b1;
         end
       end
 
       StZero: begin
-        if (!post_busy_i && !early_stop_i && !zero_part_valid_q) begin
+        if (!post_walk_i && !early_stop_i && !zero_part_valid_q) begin
           for (int unsigned p = 0; p < MaxL; p++) begin
             if (active_q[p]) begin
               pm_d[p] = pm_q[p] + zero_sum_q[p];
@@ -477,8 +468,12 @@ module cb_path_ctrl
     if (apply_now) begin
       fork_valid_o = 1'b1;
       active_d = sorted_keep_i;
+      lead_step_d = 1'b0;
       for (int unsigned s = 0; s < MaxL; s++) begin
         parent = sorted_parent_i[s];
+        // Take the first step's decisions from the order unit, not beta_q, because the
+        // post-decision checks may still read beta_q for the node before.
+        parent_beta = lead_step_q ? ranked_beta_i[parent] : beta_q[parent];
         first_pos = order_q[parent][0];
         step_pos = order_q[parent][step_q];
         fork_parent_o[s] = sorted_keep_i[s] ? parent : PathIdxW'(s);
@@ -490,10 +485,10 @@ module cb_path_ctrl
           NODE_LEAF: beta_d[s] = PeWidth'(sorted_bit_i[s]);
           NODE_REP:  beta_d[s] = sorted_bit_i[s] ? PeWidth'((64'(1) << node_size) - 1) : '0;
           NODE_RATE1: begin
-            beta_d[s] = beta_q[parent] ^ (PeWidth'(sorted_bit_i[s]) << step_pos);
+            beta_d[s] = parent_beta ^ (PeWidth'(sorted_bit_i[s]) << step_pos);
           end
           default: begin
-            beta_d[s] = beta_q[parent];
+            beta_d[s] = parent_beta;
             if (sorted_bit_i[s]) begin
               beta_d[s][step_pos] = ~beta_d[s][step_pos];
               beta_d[s][first_pos] = ~beta_d[s][first_pos];
@@ -546,6 +541,7 @@ module cb_path_ctrl
       fork_valid_o = 1'b0;
       op_valid_o = 1'b0;
       rank_valid_o = 1'b0;
+      lead_step_d = 1'b0;
       sort_go_d = 1'b0;
       state_d = StDone;
     end
@@ -583,7 +579,8 @@ module cb_path_ctrl
       zero_part_valid_q <= 1'b0;
       step_q <= '0;
       step_last_q <= '0;
-      rank_ready_q <= 1'b0;
+      lead_step_q <= 1'b0;
+      rank_wait_q <= 1'b0;
       node_level_q <= '0;
       info_next_q <= '0;
       beta_level_q <= '0;
@@ -608,6 +605,7 @@ module cb_path_ctrl
       step_q <= step_d;
       node_level_q <= level;
       step_last_q <= step_last_d;
+      lead_step_q <= lead_step_d;
       info_next_q <= info_next_d;
       beta_level_q <= beta_level_d;
       active_q <= active_d;
@@ -626,10 +624,10 @@ module cb_path_ctrl
         endcase
       end
 
-      if (state_q == StResult) begin
-        rank_ready_q <= 1'b0;
+      if (rank_valid_o) begin
+        rank_wait_q <= 1'b1;
       end else if (ranked_valid_i) begin
-        rank_ready_q <= 1'b1;
+        rank_wait_q <= 1'b0;
       end
 
       // Count cycles from the first operation to the result
@@ -664,6 +662,7 @@ module cb_path_ctrl
   assign op_chunk_o = op_chunk_q;
   assign path_active_o = active_q;
   assign node_level_o = node_level_q;
+  assign rank_spc_o = node_i.cls == NODE_SPC;
   assign sort_size_o = list_count_q;
   assign sort_valid_o = sort_go_q;
   assign cand_valid_o = cand_valid_q;
@@ -696,7 +695,9 @@ module cb_path_ctrl
   `CB_ASSERT(ctrl_active_slots, |active_prefix)
   `CB_ASSERT(ctrl_active_within_list, $countones(active_q) <= 32'(list_count_q))
   `CB_ASSERT(ctrl_sorted_in_state, sorted_valid_i |-> state_q inside {StSort, StDone, StIdle})
-  `CB_ASSERT(ctrl_ranked_in_state, ranked_valid_i |-> state_q inside {StRank, StDone, StIdle})
+  `CB_ASSERT(ctrl_ranked_in_state, ranked_valid_i |-> state_q inside {StSort, StDone, StIdle})
+  `CB_ASSERT(ctrl_walk_within_busy, post_walk_i |-> post_busy_i)
+  `CB_ASSERT(ctrl_order_before_fork, apply_now |-> !rank_wait_q && !ranked_valid_i)
   `CB_ASSERT(ctrl_level_below_root, state_q == StIssue |-> op_level_q < n_log2_i)
   `CB_ASSERT(ctrl_node_fits, state_q == StIssue |-> level <= op_level_q)
   `CB_ASSERT(ctrl_fast_node_size,

@@ -30,6 +30,7 @@ module cb_path_post
     input  logic        [       MetricW-1:0]              best_active_metric_i,
     input  logic                                          best_passing_found_i,
     output logic                                          busy_o,
+    output logic                                          walk_o,
     output logic                                          early_stop_o,
     output logic        [       MetricW-1:0]              stop_metric_o,
     // Payload readout window
@@ -46,11 +47,9 @@ module cb_path_post
   localparam int unsigned WindowW = PosW - LaneLog + 1;
   localparam int unsigned NumBlocks = (MaxK + Lanes - 1) / Lanes;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     PostIdle,
-    PostBits,
-    PostSettle,
-    PostCheck
+    PostBits
   } post_e;
 
   post_e post_d, post_q;
@@ -61,6 +60,13 @@ module cb_path_post
   logic [WindowW-1:0] window_d, window_q;
   logic [1:0] chk_q;
   logic last_q;
+  logic walk_end;
+  logic settle_valid_q;
+  logic [1:0] settle_chk_q;
+  logic settle_last_q;
+  logic check_valid_q;
+  logic [1:0] check_chk_q;
+  logic check_last_q;
   logic early_stop_d, early_stop_q;
   logic [MetricW-1:0] stop_metric_d, stop_metric_q;
   logic [MaxL-1:0][PeWidth-1:0] info_bits;
@@ -87,7 +93,7 @@ module cb_path_post
 
   // Walk the windows of a committed node, then check for an early stop
   always_comb begin
-    unique case (chk_q)
+    unique case (check_chk_q)
       2'd1: threshold = term_thr_i[0];
       2'd2: threshold = term_thr_i[1];
       default: threshold = term_thr_i[NumCheckpoints-1];
@@ -97,40 +103,49 @@ module cb_path_post
   always_comb begin
     post_d = post_q;
     window_d = window_q;
+    walk_end = 1'b0;
     early_stop_d = early_stop_q;
     stop_metric_d = stop_metric_q;
     unique case (post_q)
       PostIdle: begin
         if (commit_i) begin
           window_d = '0;
-          post_d   = (commit_count_i != '0) ? PostBits : PostSettle;
+          if (commit_count_i != '0) begin
+            post_d = PostBits;
+          end else begin
+            walk_end = 1'b1;
+          end
         end
       end
       PostBits: begin
         window_d = window_q + 1'b1;
         if ({window_q + 1'b1, LaneLog'(0)} >= (WindowW + LaneLog)'(count_q)) begin
-          post_d = PostSettle;
+          walk_end = 1'b1;
+          post_d   = PostIdle;
         end
-      end
-      // Wait one cycle for the registered best metrics to see the last update
-      PostSettle: post_d = PostCheck;
-      // The last node goes to the final choice, so a CRC failure there is reported as such
-      PostCheck: begin
-        stop_metric_d = best_metric_q;
-        if (!last_q) begin
-          if (!best_found_q || !passing_found_q) begin
-            early_stop_d = 1'b1;
-          end
-          if (chk_q != 2'd0 && best_metric_q > threshold) begin
-            early_stop_d = 1'b1;
-          end
-        end
-        post_d = PostIdle;
       end
       default: post_d = PostIdle;
     endcase
+
+    // Check in two stages behind the walk, so the next fork and commit can go ahead once the
+    // bits are written. The best metrics are sampled in the settle stage, before a fork of
+    // that cycle lands, and an early stop ends the decode whatever was forked since. The last
+    // node goes to the final choice, so a CRC failure there is reported as such.
+    if (check_valid_q && !early_stop_q) begin
+      stop_metric_d = best_metric_q;
+      if (!check_last_q) begin
+        if (!best_found_q || !passing_found_q) begin
+          early_stop_d = 1'b1;
+        end
+        if (check_chk_q != 2'd0 && best_metric_q > threshold) begin
+          early_stop_d = 1'b1;
+        end
+      end
+    end
+
     if (clear_i) begin
       post_d = PostIdle;
+      walk_end = 1'b0;
       early_stop_d = 1'b0;
     end
   end
@@ -187,6 +202,12 @@ module cb_path_post
       window_q <= '0;
       chk_q <= '0;
       last_q <= 1'b0;
+      settle_valid_q <= 1'b0;
+      settle_chk_q <= '0;
+      settle_last_q <= 1'b0;
+      check_valid_q <= 1'b0;
+      check_chk_q <= '0;
+      check_last_q <= 1'b0;
       early_stop_q <= 1'b0;
       stop_metric_q <= '0;
       best_found_q <= 1'b0;
@@ -200,6 +221,12 @@ module cb_path_post
       window_q <= window_d;
       early_stop_q <= early_stop_d;
       stop_metric_q <= stop_metric_d;
+      settle_valid_q <= walk_end;
+      settle_chk_q <= (post_q == PostIdle) ? commit_chk_i : chk_q;
+      settle_last_q <= (post_q == PostIdle) ? commit_last_i : last_q;
+      check_valid_q <= settle_valid_q && !clear_i;
+      check_chk_q <= settle_chk_q;
+      check_last_q <= settle_last_q;
       if (commit_i) begin
         cls_q   <= commit_cls_i;
         level_q <= commit_level_i;
@@ -211,7 +238,8 @@ module cb_path_post
     end
   end
 
-  assign busy_o = post_q != PostIdle;
+  assign busy_o = post_q != PostIdle || settle_valid_q || check_valid_q;
+  assign walk_o = post_q != PostIdle;
   assign early_stop_o = early_stop_q;
   assign stop_metric_o = stop_metric_q;
   assign bits_valid_o = post_q == PostBits;

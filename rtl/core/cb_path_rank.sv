@@ -11,23 +11,50 @@ module cb_path_rank
     input  logic                                                rst_ni,
     input  logic                                                in_valid_i,
     input  logic [     3:0]                                     level_i,
+    input  logic                                                spc_i,
     input  logic [     7:0][MetricEntryW-1:0]                   metric_tbl_i,
     input  logic [MaxL-1:0][     PeWidth-1:0][      IndexW-1:0] alpha_i,
+    // Lead of the order, in the cycle of in_valid_i
+    output logic [MaxL-1:0][             1:0][MetricEntryW-1:0] lead_penalty_o,
+    output logic [MaxL-1:0]                                     lead_parity_o,
+    // Full order, two cycles later
     output logic                                                out_valid_o,
     output logic [MaxL-1:0][        MaxL-1:0][        PosW-1:0] order_o,
     output logic [MaxL-1:0][        MaxL-1:0][MetricEntryW-1:0] penalty_o,
-    output logic [MaxL-1:0][     PeWidth-1:0]                   hard_o
+    output logic [MaxL-1:0][     PeWidth-1:0]                   beta_o
 );
 
   localparam int unsigned KeyW = MagW + 1;
+  localparam int unsigned NumMags = 1 << MagW;
+
+  typedef struct packed {
+    logic any;
+    logic two;
+  } seen_t;
 
   logic [MaxL-1:0][PeWidth-1:0][KeyW-1:0] key;
   logic [MaxL-1:0][PeWidth-1:0][PosW:0] rank_d, rank_q;
   logic [MaxL-1:0][PeWidth-1:0][MagW-1:0] mag_q;
-  logic [MaxL-1:0][PeWidth-1:0] hard_d;
+  logic [MaxL-1:0][PeWidth-1:0] hard_d, hard_q;
+  logic [MaxL-1:0] flip_first_q;
   logic stage_valid_q;
   logic [MaxL-1:0][MaxL-1:0][PosW-1:0] order_d;
   logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] penalty_d;
+  logic [MaxL-1:0][PeWidth-1:0] beta_d;
+
+  // Say whether one or at least two positions are set
+  function automatic seen_t count_seen(input logic [PeWidth-1:0] hits);
+    seen_t stage[2*PeWidth-1];
+    for (int unsigned i = 0; i < PeWidth; i++) begin
+      stage[PeWidth-1+i].any = hits[i];
+      stage[PeWidth-1+i].two = 1'b0;
+    end
+    for (int n = PeWidth - 2; n >= 0; n--) begin
+      stage[n].any = stage[2*n+1].any | stage[2*n+2].any;
+      stage[n].two = stage[2*n+1].two | stage[2*n+2].two | (stage[2*n+1].any & stage[2*n+2].any);
+    end
+    return stage[0];
+  endfunction
 
   // Key each position by magnitude, past the node size last
   always_comb begin
@@ -41,6 +68,41 @@ module cb_path_rank
           hard_d[p][i] = alpha_i[p][i][IndexW-1];
         end
       end
+    end
+  end
+
+  // Take the two smallest magnitudes and the parity at once
+  // The first fork step only needs the costs of o_0 and o_1, and those depend on the
+  // magnitudes alone, so the candidates can be formed before the order is known.
+  always_comb begin
+    seen_t [NumMags-1:0] seen;
+    logic [PeWidth-1:0] hits;
+    logic [MagW-1:0] first_mag;
+    logic [MagW-1:0] second_mag;
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      for (int unsigned m = 0; m < NumMags; m++) begin
+        for (int unsigned i = 0; i < PeWidth; i++) begin
+          hits[i] = key[p][i] == KeyW'(m);
+        end
+        seen[m] = count_seen(hits);
+      end
+
+      first_mag = MagW'(NumMags - 1);
+      for (int m = NumMags - 1; m >= 0; m--) begin
+        if (seen[m].any) begin
+          first_mag = MagW'(m);
+        end
+      end
+      second_mag = MagW'(NumMags - 1);
+      for (int m = NumMags - 1; m >= 0; m--) begin
+        if (seen[m].two || (seen[m].any && MagW'(m) > first_mag)) begin
+          second_mag = MagW'(m);
+        end
+      end
+
+      lead_penalty_o[p][0] = metric_tbl_i[first_mag];
+      lead_penalty_o[p][1] = metric_tbl_i[second_mag];
+      lead_parity_o[p] = ^hard_d[p];
     end
   end
 
@@ -73,8 +135,9 @@ module cb_path_rank
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       rank_q <= rank_d;
-      hard_o <= hard_d;
+      hard_q <= hard_d;
       for (int unsigned p = 0; p < MaxL; p++) begin
+        flip_first_q[p] <= spc_i && lead_parity_o[p];
         for (int unsigned i = 0; i < PeWidth; i++) begin
           mag_q[p][i] <= alpha_i[p][i][MagW-1:0];
         end
@@ -100,16 +163,55 @@ module cb_path_rank
     end
   end
 
+  // Settle SPC parity on o_0
+  always_comb begin
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      for (int unsigned i = 0; i < PeWidth; i++) begin
+        beta_d[p][i] = hard_q[p][i] ^ (flip_first_q[p] && rank_q[p][i] == '0);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (stage_valid_q) begin
       order_o   <= order_d;
       penalty_o <= penalty_d;
+      beta_o    <= beta_d;
     end
   end
 
 `ifndef CB_ASSERT_OFF
+  // Check the lead against the full order
+  // Paths with unknown indices are skipped, because the two trees spread an X differently.
+  logic [1:0][MaxL-1:0][1:0][MetricEntryW-1:0] lead_history_q;
+  logic [1:0][MaxL-1:0] known_history_q;
+  logic [1:0] wide_history_q;
+  logic lead_matches;
+
+  always_ff @(posedge clk_i) begin
+    lead_history_q <= {lead_history_q[0], lead_penalty_o};
+    wide_history_q <= {wide_history_q[0], level_i != '0};
+    known_history_q[1] <= known_history_q[0];
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      known_history_q[0][p] <= !$isunknown(alpha_i[p]);
+    end
+  end
+
+  always_comb begin
+    lead_matches = 1'b1;
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      if (known_history_q[1][p]) begin
+        if (penalty_o[p][0] != lead_history_q[1][p][0]) lead_matches = 1'b0;
+        if (wide_history_q[1] && penalty_o[p][1] != lead_history_q[1][p][1]) begin
+          lead_matches = 1'b0;
+        end
+      end
+    end
+  end
+
   `CB_ASSERT(rank_level_fits, in_valid_i |-> level_i <= 4'(PosW))
   `CB_ASSERT(rank_no_overlap, in_valid_i |-> !stage_valid_q)
+  `CB_ASSERT(rank_lead_matches, out_valid_o |-> lead_matches)
 `endif
 
 endmodule
