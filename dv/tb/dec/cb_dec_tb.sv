@@ -7,6 +7,8 @@ module cb_dec_tb;
   localparam int unsigned CrcPoly = 24'hb2b117;
   localparam int unsigned TimeoutCycles = 5000;
   localparam int unsigned FullCycleLimit = 1500;
+  localparam int unsigned StepCycleLimit = 4;
+  localparam int unsigned NumClasses = 5;
   localparam int unsigned RandomCases = 40;
   localparam int UnlistedRnti = -2;
 
@@ -89,6 +91,15 @@ module cb_dec_tb;
   int decodes;
   int full_cycles;
 
+  int cycle_count;
+  bit node_open;
+  bit step_first;
+  int step_start;
+  node_class_e node_cls;
+  int class_nodes[NumClasses];
+  int first_step_worst[NumClasses];
+  int later_step_worst[NumClasses];
+
   cb_dec u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -123,6 +134,43 @@ module cb_dec_tb;
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
+  end
+
+  // Time every fork step by node class
+  // A step runs from the cycle its inputs are ready (the node's last indices, or the path
+  // registers after the step before) to the first cycle in which the next operation can
+  // issue, the cycle after its fork. A rate-0 node has no fork and runs to the next operation.
+  function automatic void note_step(input node_class_e cls, input bit first, input int cycles);
+    if (first) begin
+      class_nodes[cls]++;
+      if (cycles > first_step_worst[cls]) first_step_worst[cls] = cycles;
+    end else if (cycles > later_step_worst[cls]) begin
+      later_step_worst[cls] = cycles;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (!rst_n || u_dut.u_path.done_o) begin
+      node_open = 1'b0;
+    end else begin
+      if (node_open && u_dut.u_path.fork_valid_o) begin
+        note_step(node_cls, step_first, cycle_count + 1 - step_start);
+        step_first = 1'b0;
+        step_start = cycle_count + 1;
+      end
+      if (node_open && u_dut.u_path.op_valid_o) begin
+        if (node_cls == NODE_RATE0) note_step(node_cls, 1'b1, cycle_count - step_start);
+        node_open = 1'b0;
+      end
+      if (u_dut.u_path.op_valid_o && u_dut.u_path.u_ctrl.op_at_node &&
+          u_dut.u_path.u_ctrl.op_last_chunk) begin
+        node_open  = 1'b1;
+        node_cls   = u_dut.u_path.u_ctrl.node_i.cls;
+        step_first = 1'b1;
+        step_start = cycle_count + 1;
+      end
+    end
   end
 
   // Read a committed table image and hand it to the model
@@ -368,6 +416,16 @@ module cb_dec_tb;
     errors = 0;
     decodes = 0;
     full_cycles = 0;
+    cycle_count = 0;
+    node_open = 1'b0;
+    step_first = 1'b0;
+    step_start = 0;
+    node_cls = NODE_RATE0;
+    for (int c = 0; c < NumClasses; c++) begin
+      class_nodes[c] = 0;
+      first_step_worst[c] = 0;
+      later_step_worst[c] = 0;
+    end
     rst_n = 1'b0;
     chan_we = 1'b0;
     chan_row = '0;
@@ -455,6 +513,22 @@ module cb_dec_tb;
     if (full_cycles == 0 || full_cycles > FullCycleLimit) begin
       $error("cb_dec_tb: full decode cycles %0d, limit %0d", full_cycles, FullCycleLimit);
       errors++;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      node_class_e cls;
+      cls = node_class_e'(c);
+      $display("cb_dec_tb: %s nodes %0d, worst first step %0d cycles, worst later step %0d cycles",
+               cls.name(), class_nodes[c], first_step_worst[c], later_step_worst[c]);
+      // Leaf nodes take the repetition path, and no DCI or PBCH plan built from the sequence of
+      // 3GPP TS 38.212, 5.3.1.2 contains one, so only they may be missing.
+      if (class_nodes[c] == 0 && cls != NODE_LEAF) begin
+        $error("cb_dec_tb: no %s node was timed", cls.name());
+        errors++;
+      end
+      if (first_step_worst[c] > StepCycleLimit || later_step_worst[c] > StepCycleLimit) begin
+        $error("cb_dec_tb: a %s step took more than %0d cycles", cls.name(), StepCycleLimit);
+        errors++;
+      end
     end
     if (errors != 0) $fatal(1, "cb_dec_tb: FAIL, %0d errors", errors);
     $display("cb_dec_tb: PASS");
