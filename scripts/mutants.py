@@ -714,6 +714,45 @@ def print_table(rows, results, skipped):
         print("* waived or proved equivalent, see the table")
 
 
+def command_prove(args):
+    rows = {row["id"]: row for row in read_table()}
+    if args.id not in rows:
+        print(f"mutants: no row {args.id}")
+        return 1
+    row = rows[args.id]
+    folder = WORK / f"prove_{row['id']}"
+    export_rtl(folder / "gate", None)
+    gold = REPO / "rtl"
+    gate = folder / "gate" / "rtl"
+    target = folder / "gate" / row["file"]
+    source = target.read_text()
+    line = locate(source, int(row["line"]), row["old"])
+    if line is None:
+        print(f"mutants: {row['id']} line is gone")
+        return 1
+    target.write_text(apply_mutation(source, line, row["old"], row["new"]))
+
+    # Compare the mutated module with the original, partition by partition
+    module = Path(row["file"]).stem
+    sections = []
+    for name, root in (("gold", gold), ("gate", gate)):
+        sections.append(f"[{name}]\n"
+                        f"read_slang -D SYNTHESIS --unroll-limit=1000000 --top {module} -F {root}/cb.f\n"
+                        f"prep -top {module}\nmemory_map\n")
+    sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n")
+    config = folder / f"{row['id']}.eqy"
+    config.write_text("\n".join(sections))
+    print(f"mutants: proving {row['id']} ({module}) equivalent with eqy, log in "
+          f"{(folder / row['id']).relative_to(REPO)}", flush=True)
+    result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", config.name], cwd=folder,
+                            capture_output=True,
+                            text=True)
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    verdict = "equivalent" if result.returncode == 0 else "not proved equivalent"
+    print(f"mutants: {row['id']} {verdict}")
+    return 0 if result.returncode == 0 else 1
+
+
 def command_check(args):
     rows = read_table()
     units = set(args.units.split())
@@ -768,11 +807,18 @@ def main():
     run.add_argument("--write-table", action="store_true",
                      help="store the status in the table and drop rows that are gone")
 
+    prove = commands.add_parser("prove", help="prove a row equivalent to the original with eqy")
+    prove.add_argument("id")
+    prove.add_argument("--depth", type=int, default=2)
+    prove.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+
     check = commands.add_parser("check", help="fail on a survivor without a waiver")
     check.add_argument("--units", required=True, help="units whose rows are in CI")
 
     args = parser.parse_args()
-    handler = {"draw": command_draw, "run": command_run, "check": command_check}[args.command]
+    handlers = {"draw": command_draw, "run": command_run, "prove": command_prove,
+                "check": command_check}
+    handler = handlers[args.command]
     return handler(args)
 
 
