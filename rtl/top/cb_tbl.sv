@@ -88,6 +88,8 @@ module cb_tbl
   logic                                    load_error_q;
   logic                                    ar_pending_q;
   logic [31:0]                             crc_q;
+  logic [AxiDataW-1:0]                     beat_q;
+  logic                                    beat_valid_q;
   logic [31:0]                             stored_crc_q;
   logic                                    status_ok_q;
   logic                                    status_read_err_q;
@@ -195,9 +197,17 @@ module cb_tbl
       load_error_q <= 1'b0;
       ar_pending_q <= 1'b0;
       crc_q <= '1;
+      beat_valid_q <= 1'b0;
       stored_crc_q <= '0;
       serial_q <= '0;
     end else begin
+      // Fold in the beat registered last cycle. The CRC runs one beat behind
+      // the read data, because a whole beat takes most of a cycle.
+      beat_valid_q <= 1'b0;
+      if (beat_valid_q) begin
+        crc_q <= crc32_beat(crc_q, beat_q);
+      end
+
       unique case (load_state_q)
         LOAD_IDLE: begin
           if (load_start_i && |bank_free) begin
@@ -233,7 +243,7 @@ module cb_tbl
               load_error_q <= 1'b1;
             end
             if (load_beat_q < ImageRowW'(ImageBeats - 1)) begin
-              crc_q <= crc32_beat(crc_q, m_axi_rdata_i);
+              beat_valid_q <= 1'b1;
             end else begin
               stored_crc_q <= m_axi_rdata_i[31:0];
             end
@@ -256,6 +266,13 @@ module cb_tbl
           load_state_q <= LOAD_IDLE;
         end
       endcase
+    end
+  end
+
+  // Hold each data beat for the CRC
+  always_ff @(posedge clk_i) begin
+    if (dma_write) begin
+      beat_q <= m_axi_rdata_i;
     end
   end
 
@@ -406,5 +423,6 @@ module cb_tbl
   `CB_ASSERT(start_needs_bank, load_start_i |-> load_bank_free_o && !load_busy_o)
   `CB_ASSERT(arvalid_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(m_axi_araddr_o))
   `CB_ASSERT(rvalid_in_burst, m_axi_rvalid_i |-> load_state_q == LOAD_DATA)
+  `CB_ASSERT(crc_done_at_check, load_state_q == LOAD_CHECK |-> !beat_valid_q || load_error_q)
 
 endmodule
