@@ -243,8 +243,10 @@ module cb_path_ctrl
     logic [PathIdxW-1:0] parent;
     logic [PeWidth-1:0] parent_beta;
     logic [StepW-1:0] next_step;
+    logic take_sums;
 
     first_pos = '0;
+    take_sums = 1'b0;
     step_pos = '0;
     parent = '0;
     parent_beta = '0;
@@ -339,9 +341,8 @@ module cb_path_ctrl
               cand_valid_d[2*p+1] = active_q[p];
               cand_base_d[2*p] = pm_q[p];
               cand_base_d[2*p+1] = pm_q[p];
-              cand_delta_d[2*p] = MetricW'(sum_zero_i[p]);
-              cand_delta_d[2*p+1] = MetricW'(sum_one_i[p]);
             end
+            take_sums = 1'b1;
             sort_go_d = 1'b1;
             step_d = '0;
             step_last_d = '0;
@@ -544,6 +545,14 @@ module cb_path_ctrl
       lead_step_d = 1'b0;
       sort_go_d = 1'b0;
       state_d = StDone;
+    end
+
+    // Select the penalty sums last, because they arrive late in the cycle
+    if (take_sums) begin
+      for (int unsigned p = 0; p < MaxL; p++) begin
+        cand_delta_d[2*p]   = MetricW'(sum_zero_i[p]);
+        cand_delta_d[2*p+1] = MetricW'(sum_one_i[p]);
+      end
     end
   end
 
