@@ -196,7 +196,7 @@ The block has one clock and no gated clocks. The clock-gate wrapper ``cb_clock_g
 Timing and area
 ---------------
 
-The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for each unit at its default parameters (one core, 64 units, 4 reorder entries), and from ``make synth TOP=cb_top SYNTH_BUILD=small`` for the small build. Synthesis uses the slow-corner ASAP7 libraries, the 2,604 ps clock of ``syn/cb.sdc`` and 20 % of the period as input and output delay on every port of the synthesized top. Area is cell area in µm², macros included. Synthesis does not time hold, and no layout has been run.
+The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for each unit at its default parameters (one core, 64 units, 4 reorder entries), and from ``make synth TOP=cb_top SYNTH_BUILD=small`` and ``SYNTH_BUILD=large`` for the two builds. The large build was synthesized just before the register block began to hold reads behind accepted writes, a change that adds five cells. Synthesis uses the slow-corner ASAP7 libraries, the 2,604 ps clock of ``syn/cb.sdc`` and 20 % of the period as input and output delay on every port of the synthesized top. Area is cell area in µm², macros included. Synthesis does not time hold, and no layout has been run.
 
 .. list-table::
    :header-rows: 1
@@ -266,13 +266,16 @@ The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for ea
      - 74,060
      - 94,073
      - -964
+   * - ``cb_top``, large build
+     - 2,235,790
+     - 273,103
+     - 326,852
+     - -530
 
-The small build does not meet the clock. Its worst paths run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the figure for ``cb_core`` and the one for ``cb_top`` differ by more than their logic does. Two more paths miss the clock at unit level.
+Neither build meets the clock. The worst paths of both run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the slack of ``cb_core`` and those of the two builds differ by more than their logic does. Two more paths miss the clock at unit level.
 
 * In ``cb_tbl``, the CRC-32 of a whole 128-bit beat is computed in one cycle, from ``m_axi_rdata_i`` to ``crc_q``. This path starts at a block port, so it stays in the full design.
 * In ``cb_pe``, the path runs from ``op_level_i`` through the level decode, the index-memory read and the LUT lookup to the lane results and the index memory. Inside the core it starts at a register of the path unit.
-
-The large build has not been synthesized yet. It passes ``make lint`` and ``make elab`` like the small one.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
