@@ -1,0 +1,242 @@
+// Sweep frames and decoders
+
+#include "sweep_frames.h"
+
+#include <algorithm>
+#include <cmath>
+#include <fstream>
+#include <iterator>
+#include <limits>
+
+namespace sweep {
+
+namespace {
+
+constexpr uint32_t kCrcPoly = 0x1B2B117;
+constexpr int kCrcBits = 24;
+constexpr int kTerminationByte = 22;
+constexpr int kLanes = 32;
+constexpr int kForkCycles = 4;
+
+uint64_t splitmix(uint64_t &state) {
+  uint64_t z = (state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+int chunks(int size) { return (size + kLanes - 1) / kLanes; }
+
+}  // namespace
+
+uint64_t Random::next() { return splitmix(state_); }
+
+double Random::uniform() { return (next() >> 11) * (1.0 / 9007199254740992.0); }
+
+// Box-Muller, written out so that frames do not depend on the C++ library
+double Random::normal() {
+  if (has_spare_) {
+    has_spare_ = false;
+    return spare_;
+  }
+  double u1 = uniform();
+  double u2 = uniform();
+  if (u1 < 1e-300) u1 = 1e-300;
+  double radius = std::sqrt(-2.0 * std::log(u1));
+  spare_ = radius * std::sin(2.0 * M_PI * u2);
+  has_spare_ = true;
+  return radius * std::cos(2.0 * M_PI * u2);
+}
+
+uint64_t mix_seed(uint64_t seed, uint64_t a, uint64_t b, uint64_t c) {
+  uint64_t state = seed;
+  uint64_t value = splitmix(state);
+  for (uint64_t part : {a, b, c}) {
+    state ^= part + value;
+    value = splitmix(state);
+  }
+  return value;
+}
+
+bool make_code(int a_len, int al, bool pbch, Code &code) {
+  code = Code();
+  code.a_len = pbch ? 32 : std::max(a_len, cbm::kMinA);
+  code.al = al;
+  code.pbch = pbch;
+  if (!cbm::build_code(code.a_len, pbch, cbm::kLlrsPerCce * al, code.model)) return false;
+  code.interleaver.assign(code.model.pi.begin(), code.model.pi.end());
+  return true;
+}
+
+uint32_t crc_remainder(const std::vector<uint8_t> &payload, bool pbch) {
+  uint32_t state = 0;
+  auto shift_in = [&state](uint32_t bit) {
+    state = (state << 1) | bit;
+    if (state >> kCrcBits) state ^= kCrcPoly;
+  };
+  if (!pbch)
+    for (int i = 0; i < kCrcBits; i++) shift_in(1);
+  for (uint8_t bit : payload) shift_in(bit & 1u);
+  for (int i = 0; i < kCrcBits; i++) shift_in(0);
+  return state;
+}
+
+std::vector<uint8_t> encode(const Code &code, const std::vector<uint8_t> &payload, int rnti) {
+  const cbm::Code &model = code.model;
+
+  // Pad, attach the CRC and mask its last 16 bits
+  std::vector<uint8_t> padded(code.a_len, 0);
+  std::copy(payload.begin(), payload.end(), padded.begin());
+  uint32_t crc = crc_remainder(padded, code.pbch);
+  if (!code.pbch) crc ^= static_cast<uint32_t>(rnti & 0xFFFF);
+  std::vector<uint8_t> c(padded);
+  for (int i = 0; i < kCrcBits; i++) c.push_back((crc >> (23 - i)) & 1);
+
+  // Interleave onto the info set and transform
+  std::vector<uint8_t> d(model.n, 0);
+  for (int k = 0; k < model.k; k++) d[model.info[k]] = c[code.interleaver[k]];
+  for (int half = 1; half < model.n; half *= 2)
+    for (int start = 0; start < model.n; start += 2 * half)
+      for (int i = start; i < start + half; i++) d[i] ^= d[i + half];
+
+  // Sub-block interleave and select E bits
+  std::vector<uint8_t> e(model.e);
+  for (int k = 0; k < model.e; k++) {
+    int position = k;
+    if (model.mode == cbm::kRepetition) position = k % model.n;
+    if (model.mode == cbm::kPuncturing) position = k + model.n - model.e;
+    e[k] = d[model.subblock[position]];
+  }
+  return e;
+}
+
+std::vector<double> qpsk_llrs(const std::vector<uint8_t> &bits, double es_n0_db, Random &random) {
+  double n0 = std::pow(10.0, -es_n0_db / 10.0);
+  double sigma = std::sqrt(n0 / 2.0);
+  std::vector<double> llrs(bits.size());
+  for (size_t k = 0; k < bits.size(); k++) {
+    double received = (1.0 - 2.0 * bits[k]) / std::sqrt(2.0) + sigma * random.normal();
+    llrs[k] = 2.0 * std::sqrt(2.0) * received / n0;
+  }
+  return llrs;
+}
+
+std::vector<double> noise_llrs(int e, double es_n0_db, Random &random) {
+  double n0 = std::pow(10.0, -es_n0_db / 10.0);
+  double sigma = std::sqrt(n0 / 2.0);
+  std::vector<double> llrs(e);
+  for (double &llr : llrs) llr = 2.0 * std::sqrt(2.0) * sigma * random.normal() / n0;
+  return llrs;
+}
+
+std::vector<int8_t> to_int8(const std::vector<double> &llrs) {
+  std::vector<int8_t> values(llrs.size());
+  for (size_t k = 0; k < llrs.size(); k++)
+    values[k] = static_cast<int8_t>(std::clamp(std::nearbyint(llrs[k] * kLlrScale), -127.0, 127.0));
+  return values;
+}
+
+std::vector<double> rate_recover_float(const Code &code, const std::vector<double> &llrs) {
+  const cbm::Code &model = code.model;
+  std::vector<double> y(model.n, 0.0);
+  if (model.mode == cbm::kShortening)
+    std::fill(y.begin(), y.end(), std::numeric_limits<double>::infinity());
+  for (int k = 0; k < model.e; k++) {
+    if (model.mode == cbm::kRepetition)
+      y[k % model.n] += llrs[k];
+    else if (model.mode == cbm::kPuncturing)
+      y[k + model.n - model.e] = llrs[k];
+    else
+      y[k] = llrs[k];
+  }
+  std::vector<double> d(model.n);
+  for (int i = 0; i < model.n; i++) d[model.subblock[i]] = y[i];
+  return d;
+}
+
+bool load_family(const std::string &folder, const std::string &name, Family &family) {
+  family = Family();
+  family.name = name;
+  family.three_bit = !name.empty() && name.back() == '3';
+  for (int s = 0; s < cbm::kNumSets; s++) {
+    char file[64];
+    std::snprintf(file, sizeof(file), "/%s_%02d.bin", name.c_str(), s);
+    std::ifstream input(folder + file, std::ios::binary);
+    std::vector<uint8_t> data((std::istreambuf_iterator<char>(input)),
+                              std::istreambuf_iterator<char>());
+    if (data.size() != static_cast<size_t>(cbm::kImageBytes)) return false;
+    family.images.insert(family.images.end(), data.begin(), data.end());
+  }
+  std::ifstream bounds(folder + "/boundaries.txt");
+  for (int b = 0; b < cbm::kNumBoundaries; b++) {
+    int value = -1;
+    if (!(bounds >> value) || value < 0) return false;
+    family.boundary[b] = static_cast<uint16_t>(value);
+  }
+  return true;
+}
+
+void set_termination(uint8_t *image, int checkpoint, int value) {
+  image[kTerminationByte + 2 * checkpoint] = static_cast<uint8_t>(value & 0xFF);
+  image[kTerminationByte + 2 * checkpoint + 1] = static_cast<uint8_t>((value >> 8) & 0xFF);
+}
+
+int termination(const uint8_t *image, int checkpoint) {
+  return image[kTerminationByte + 2 * checkpoint] | image[kTerminationByte + 2 * checkpoint + 1] << 8;
+}
+
+// Count f and g chunks, fork steps of 4 cycles and the sums of rate-0 and
+// repetition nodes along the schedule. It is an estimate, not the RTL's count.
+CycleEstimate estimate_cycles(const Code &code, int list_size) {
+  const cbm::Code &model = code.model;
+  CycleEstimate estimate;
+  int cycles = 0;
+  size_t next = 0;
+
+  auto terminal = [&](const cbm::Node &node) {
+    int size = 1 << node.level;
+    switch (node.cls) {
+      case cbm::kRate0:
+        return chunks(size) + 1;
+      case cbm::kLeaf:
+        return kForkCycles;
+      case cbm::kRepetitionNode:
+        return chunks(size) + kForkCycles;
+      case cbm::kRate1:
+        return chunks(size) + kForkCycles * std::max(1, std::min(list_size - 1, size));
+      case cbm::kSpc:
+        return chunks(size) + kForkCycles * std::max(1, std::min(list_size, size) - 1);
+      default:
+        return 0;
+    }
+  };
+
+  auto walk = [&](auto &self, int level, int offset) -> void {
+    if (model.node_class[level][offset >> level] != cbm::kGeneric) {
+      const cbm::Node &node = model.schedule[next++];
+      cycles += terminal(node);
+      estimate.end_leaf.push_back(node.offset + (1 << node.level));
+      estimate.cumulative.push_back(cycles);
+      return;
+    }
+    int half = 1 << (level - 1);
+    cycles += chunks(half);
+    self(self, level - 1, offset);
+    cycles += chunks(half);
+    self(self, level - 1, offset + half);
+  };
+  walk(walk, model.n_log2, 0);
+
+  // Final selection and payload readout, 8 bits a cycle
+  estimate.full = cycles + 4 + (model.k + 7) / 8;
+  return estimate;
+}
+
+int cycles_at(const CycleEstimate &estimate, int leaves) {
+  auto found = std::lower_bound(estimate.end_leaf.begin(), estimate.end_leaf.end(), leaves);
+  if (found == estimate.end_leaf.end() || *found != leaves) return estimate.full;
+  int cycles = estimate.cumulative[found - estimate.end_leaf.begin()];
+  return found + 1 == estimate.end_leaf.end() ? estimate.full : cycles;
+}
+
+}  // namespace sweep
