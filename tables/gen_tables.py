@@ -21,6 +21,7 @@ MAX_VALUE = 127
 THRESHOLD_MAX = 1023
 BOUNDARY_FRACTION_BITS = 4
 LLR_LIMIT = 60.0
+TERMINATION_FILE = Path(__file__).resolve().parent / "termination.txt"
 
 
 def set_means():
@@ -275,21 +276,49 @@ def ib_set(mean_magnitude, three_bit):
     return table_set
 
 
-def generate(output, report=print):
+# Termination thresholds
+
+def load_termination(path=TERMINATION_FILE):
+    """C1 to C3 of every family and set, as calibrated with the bit-exact model"""
+    thresholds = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        fields = line.split("#")[0].split()
+        if not fields:
+            continue
+        if len(fields) != 5:
+            raise ValueError(f"{path}:{number}: expected family, set and three thresholds")
+        values = [int(field) for field in fields[2:]]
+        if any(not 0 <= value <= image.DISABLED_TERMINATION for value in values):
+            raise ValueError(f"{path}:{number}: threshold outside 16 bits")
+        thresholds[(fields[0], int(fields[1]))] = values
+    return thresholds
+
+
+def generate(output, report=print, termination_path=TERMINATION_FILE):
     output = Path(output)
     output.mkdir(parents=True, exist_ok=True)
     means = set_means()
+    termination = load_termination(termination_path)
+
+    def thresholds(kind, index):
+        if (kind, index) not in termination:
+            raise ValueError(f"no termination thresholds for {kind} set {index}")
+        return termination[(kind, index)]
+
     for index, mean in enumerate(means):
         for three_bit in (False, True):
             bits = 3 if three_bit else 4
             table_set, step, offset = uniform_set(mean, three_bit)
+            table_set.termination = thresholds(f"uniform{bits}", index)
             (output / f"uniform{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
             report(f"set {index:2d} mean |LLR| {mean:6.2f}: uniform{bits} step {step:5.2f} "
                    f"offset {offset} thresholds {table_set.thresholds[:2 ** (bits - 1) - 1]}")
             table_set = ib_set(mean, three_bit)
+            table_set.termination = thresholds(f"ib{bits}", index)
             (output / f"ib{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
             report(f"set {index:2d} mean |LLR| {mean:6.2f}: ib{bits} thresholds "
-                   f"{table_set.thresholds[:2 ** (bits - 1) - 1]} metric {table_set.metric}")
+                   f"{table_set.thresholds[:2 ** (bits - 1) - 1]} metric {table_set.metric} "
+                   f"termination {table_set.termination}")
     codes = boundary_codes(means)
     (output / "boundaries.txt").write_text("".join(f"{code}\n" for code in codes))
     report(f"boundaries {codes}")
@@ -298,8 +327,10 @@ def generate(output, report=print):
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--output", default=str(Path(__file__).resolve().parent / "images"))
+    parser.add_argument("--termination", default=str(TERMINATION_FILE),
+                        help="calibrated C1 to C3 per family and set")
     args = parser.parse_args(argv)
-    generate(args.output)
+    generate(args.output, termination_path=args.termination)
     return 0
 
 

@@ -115,6 +115,7 @@ def test_committed_images():
     check("committed images equal the generator output", not stale, f"stale={stale[:4]}")
 
     problems = []
+    termination = gen_tables.load_termination()
     for kind in KINDS:
         for index in range(gen_tables.SET_COUNT):
             path = IMAGES / f"{kind}_{index:02d}.bin"
@@ -126,7 +127,8 @@ def test_committed_images():
                 problems.append(f"{path.name} mode")
             if any(later < earlier for earlier, later in zip(used, used[1:])) or used[0] < 1:
                 problems.append(f"{path.name} thresholds")
-            if table_set.termination != [image.DISABLED_TERMINATION] * 3:
+            calibrated = termination.get((kind, index))
+            if table_set.termination != calibrated or calibrated != sorted(calibrated):
                 problems.append(f"{path.name} termination")
             if not reserved_bits_clear(data):
                 problems.append(f"{path.name} reserved bits")
