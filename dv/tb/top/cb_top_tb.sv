@@ -1,10 +1,10 @@
 // Top-level testbench
 
-module cb_top_tb;
-
-  localparam int unsigned NUM_CORES = 1;
-  localparam int unsigned SLOT_UNITS = 64;
-  localparam int unsigned ROB_ENTRIES = 4;
+module cb_top_tb #(
+  parameter int unsigned NUM_CORES = 1,
+  parameter int unsigned SLOT_UNITS = 64,
+  parameter int unsigned ROB_ENTRIES = 4
+);
 
   // Register offsets
   localparam logic [15:0] RegId = 16'h0000;

@@ -47,12 +47,13 @@
     int job;
     job_desc desc;
     start_block(0);
-    fill = new_fill(64, 4, 8);
+    fill = new_fill(SLOT_UNITS, 4, 8);
     place(fill, 0, frame(0, 40, 4, 0));
     place(fill, 8, frame(0, 140, 8, 0));
     place(fill, 16, frame(0, 12, 2, 0));
     place(fill, 32, frame(0, 40, 16, 0));
     place(fill, 48, frame(1, 32, 8, 0));
+    if (SLOT_UNITS > 64) place(fill, SLOT_UNITS - 16, frame(0, 140, 16, 0));
     desc = new_job(1);
     desc.size_word[0] = size_word(40);
     desc.size_word[1] = size_word(140);
@@ -64,7 +65,8 @@
     desc.cand.push_back(cand_word(48, 8, 4'b1000));
     desc.cand.push_back(cand_word(32, 16, 4'b0001));
     desc.cand.push_back(cand_word(0, 4, 4'b0011));
-    run_job(desc, fill, 64, job);
+    if (SLOT_UNITS > 64) desc.cand.push_back(cand_word(SLOT_UNITS - 16, 16, 4'b0011));
+    run_job(desc, fill, SLOT_UNITS, job);
     desc = new_job(2, 1, 3, 2);
     desc.size_word[0] = size_word(40);
     desc.size_word[1] = size_word(140);
@@ -72,7 +74,7 @@
     desc.size_word[3] = size_word(32, 1);
     desc.cand.push_back(cand_word(0, 4, 4'b0001));
     desc.cand.push_back(cand_word(48, 8, 4'b1000));
-    run_job(desc, fill, 64, job);
+    run_job(desc, fill, SLOT_UNITS, job);
     wait_records();
     expect_min("ok records", status_count[StatusOk], 4);
   endtask
@@ -585,6 +587,7 @@
     int job;
     job_desc desc;
     bit running = 1;
+    bit stopped = 0;
     start_block(0);
     fill = new_fill(64, 4, 12);
     for (int p = 0; p < 16; p++) place(fill, 4 * p, frame(0, 40, 4, 0, p % 2), 4 + 2 * p);
@@ -600,6 +603,7 @@
           idle_cycles($urandom % 300);
           round++;
         end
+        stopped = 1;
       end
     join_none
     for (int j = 0; j < 4; j++) begin
@@ -611,8 +615,10 @@
       post(fill, job, Okay, 0);
     end
     wait_records();
+
+    // Wait for the last round, because a load can outlast any fixed delay
     running = 0;
-    idle_cycles(400);
+    wait (stopped);
     while (write_lock || read_lock) @(posedge clk);
     if (generations_seen.size() < 3)
       fail($sformatf("coverage: records saw %0d generations, expected at least 3",
@@ -1117,13 +1123,13 @@
       int placed_pbch[$];
       int placed_unit[$];
       int placed_level[$];
-      fill = new_fill(64, 1 + $urandom % 4, 4 + $urandom % 28);
+      fill = new_fill(SLOT_UNITS, 1 + $urandom % 4, 4 + $urandom % 28);
 
       // Place frames, then draw sizes and candidates mostly from them
       for (int p = 0; p < 6; p++) begin
         int index = $urandom % tb_frame_count();
         int level = tb_frame_level(index);
-        int unit = ($urandom % (65 - level)) / level * level;
+        int unit = ($urandom % (SLOT_UNITS + 1 - level)) / level * level;
         void'(tb_fill_frame(fill, unit, index, 8 + $urandom % 24));
         placed_a.push_back(tb_frame_a_len(index));
         placed_pbch.push_back(tb_frame_pbch(index));
@@ -1147,35 +1153,37 @@
         int from = $urandom % 6;
         if ($urandom % 2) desc.cand.push_back(cand_word(placed_unit[from], placed_level[from],
                                                          1 + $urandom % 15));
-        else desc.cand.push_back(cand_word(($urandom % 66) / (level == 3 ? 1 : level) *
-                                           (level == 3 ? 1 : level), level, 1 + $urandom % 15));
+        else desc.cand.push_back(cand_word(($urandom % (SLOT_UNITS + 2)) /
+                                           (level == 3 ? 1 : level) * (level == 3 ? 1 : level),
+                                           level, 1 + $urandom % 15));
       end
       note($sformatf("job %0d: %0d candidates, list code %0d, %0d RNTIs", j, desc.cand.size(),
                      desc.list_code, desc.rnti.size()));
       stage(desc);
-      if (j % 3 == 2) send_fill_background(fill, desc.fill_tag, 64);
-      else send_fill(fill, desc.fill_tag, 64);
+      if (j % 3 == 2) send_fill_background(fill, desc.fill_tag, SLOT_UNITS);
+      else send_fill(fill, desc.fill_tag, SLOT_UNITS);
       post(fill, job);
       while (stream_busy) @(posedge clk);
     end
     wait_records(1500000);
   endtask
 
-  // 64 decodes at N = 512, K = 164, L = 8 from the doorbell to the last write response
+  // 64 decodes a core at N = 512, K = 164, L = 8 from the doorbell to the last write response
   task automatic throughput(input int level, input string label);
     int fill;
     int job;
-    int positions = 64 / level;
+    int positions = SLOT_UNITS / level;
+    int decodes = 64 * NUM_CORES;
     job_desc desc;
     longint unsigned start;
     longint unsigned total;
-    start_block(0);
+    start_block(0, 40'h02_4000_0000, 9);
     u_mem.aw_stall = 0;
     u_mem.w_stall = 0;
     u_mem.b_delay_max = 0;
     stream_gap = 0;
     axil_stall = 0;
-    fill = new_fill(64, 0);
+    fill = new_fill(SLOT_UNITS, 0);
     for (int p = 0; p < positions; p++) begin
       int index = level == 4 ? tb_frame_find(0, 140, 4, 0, p % 6) : frame(0, 140, level, 0, p % 2);
       if (index < 0) index = frame(0, 140, level, 0, 0);
@@ -1183,23 +1191,28 @@
     end
     desc = new_job(230, 3);
     desc.size_word[0] = size_word(140);
-    for (int c = 0; c < 64; c++) desc.cand.push_back(cand_word(level * (c % positions), level,
-                                                               4'b0001));
+    for (int c = 0; c < decodes; c++)
+      desc.cand.push_back(cand_word(level * (c % positions), level, 4'b0001));
     stage(desc);
-    send_fill(fill, desc.fill_tag, 64);
+    send_fill(fill, desc.fill_tag, SLOT_UNITS);
     idle_cycles(200);
     start = u_mem.cycle;
     post(fill, job);
     wait_records();
     total = u_mem.last_b_cycle - start;
-    note($sformatf("%s: 64 decodes in %0d cycles (target 110000), decoder cycles max %0d mean %0d (target 1500)",
-                   label, total, cycles_max, cycles_decodes ? cycles_sum / cycles_decodes : 0));
-    note($sformatf("%s: about %0d cycles a pair beyond the decoder", label,
-                   cycles_decodes ? total / 64 - cycles_sum / cycles_decodes : 0));
+    note($sformatf("%s: %0d decodes on %0d cores in %0d cycles (target 110000)", label, decodes,
+                   NUM_CORES, total));
+    note($sformatf("%s: decoder cycles a pair max %0d mean %0d (target 1500)", label, cycles_max,
+                   cycles_decodes ? cycles_sum / cycles_decodes : 0));
+
+    // Front-end and record time are not visible at the ports, only the sum per core
+    note($sformatf("%s: %0d cycles a pair on each core, %0d of them outside the decoder", label,
+                   total * NUM_CORES / decodes,
+                   cycles_decodes ? total * NUM_CORES / decodes - cycles_sum / cycles_decodes : 0));
     if (total > 110000) fail($sformatf("%s: %0d cycles exceeds 110000", label, total));
     if (cycles_max > 1500) fail($sformatf("%s: decoder cycle count %0d exceeds 1500", label,
                                           cycles_max));
-    expect_min("full decodes", cycles_decodes, 64);
+    expect_min("full decodes", cycles_decodes, decodes);
   endtask
 
   task automatic run_test(string name);
