@@ -618,7 +618,7 @@
 
     // Wait for the last round, because a load can outlast any fixed delay
     running = 0;
-    wait (stopped);
+    while (!stopped) @(posedge clk);
     while (write_lock || read_lock) @(posedge clk);
     if (generations_seen.size() < 3)
       fail($sformatf("coverage: records saw %0d generations, expected at least 3",
