@@ -196,18 +196,9 @@ module cb_tbl
       load_burst_q <= '0;
       load_error_q <= 1'b0;
       ar_pending_q <= 1'b0;
-      crc_q <= '1;
-      beat_valid_q <= 1'b0;
       stored_crc_q <= '0;
       serial_q <= '0;
     end else begin
-      // Fold in the beat registered last cycle. The CRC runs one beat behind
-      // the read data, because a whole beat takes most of a cycle.
-      beat_valid_q <= 1'b0;
-      if (beat_valid_q) begin
-        crc_q <= crc32_beat(crc_q, beat_q);
-      end
-
       unique case (load_state_q)
         LOAD_IDLE: begin
           if (load_start_i && |bank_free) begin
@@ -218,7 +209,6 @@ module cb_tbl
             load_beat_q <= '0;
             load_burst_q <= '0;
             load_error_q <= 1'b0;
-            crc_q <= '1;
             for (int unsigned bank = 0; bank < NumBanks; bank++) begin
               if (free_bank == BankIdxW'(bank)) begin
                 serial_q[bank] <= serial_q[bank] + LoadSerialW'(1);
@@ -242,9 +232,7 @@ module cb_tbl
             if (m_axi_rresp_i != 2'b00) begin
               load_error_q <= 1'b1;
             end
-            if (load_beat_q < ImageRowW'(ImageBeats - 1)) begin
-              beat_valid_q <= 1'b1;
-            end else begin
+            if (load_beat_q >= ImageRowW'(ImageBeats - 1)) begin
               stored_crc_q <= m_axi_rdata_i[31:0];
             end
             if (m_axi_rlast_i) begin
@@ -266,13 +254,6 @@ module cb_tbl
           load_state_q <= LOAD_IDLE;
         end
       endcase
-    end
-  end
-
-  // Hold each data beat for the CRC
-  always_ff @(posedge clk_i) begin
-    if (dma_write) begin
-      beat_q <= m_axi_rdata_i;
     end
   end
 
@@ -330,6 +311,28 @@ module cb_tbl
           staged_valid_q[load_set_q] <= 1'b1;
           staged_bank_q[load_set_q] <= load_bank_q;
         end
+      end
+    end
+  end
+
+  // Fold each data beat into the CRC one cycle after it arrives, because the
+  // CRC of a whole beat takes most of a cycle
+  always_ff @(posedge clk_i) begin
+    if (dma_write) begin
+      beat_q <= m_axi_rdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_q <= '1;
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= dma_write && (load_beat_q < ImageRowW'(ImageBeats - 1));
+      if ((load_state_q == LOAD_IDLE) && load_start_i && |bank_free) begin
+        crc_q <= '1;
+      end else if (beat_valid_q) begin
+        crc_q <= crc32_beat(crc_q, beat_q);
       end
     end
   end
