@@ -4,7 +4,8 @@ module cb_out_tb;
   import cb_pkg::*;
 
   localparam int unsigned RecordBytes = RecordW / 8;
-  localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned MaxCycles = 20000;
+  localparam int unsigned QuietEdges = 4;
 
   logic clk;
   logic rst_n;
@@ -123,6 +124,7 @@ module cb_out_tb;
   burst_t b_burst[$];
   int unsigned beat_in_burst;
   int unsigned cycle;
+  int unsigned edges_after_reset;
 
   function automatic logic [AxiAddrW-1:0] ring_start();
     return {ring_base, 5'd0};
@@ -169,6 +171,21 @@ module cb_out_tb;
     if ((addr % 4096) + (len + 1) * 16 == 4096 && records < 8) page_splits++;
     if (addr + AxiAddrW'((len + 1) * 16) == ring_end && records < 8) ring_splits++;
   endtask
+
+  // Check that no event fires in reset or in the first edges after it. A burst
+  // needs a record, its address, two beats and a response, so none can be sooner.
+  always @(posedge clk) begin
+    string when;
+    if (rst_n !== 1'b1) edges_after_reset = 0;
+    when = (rst_n === 1'b1) ? $sformatf("at edge %0d after reset", edges_after_reset) : "in reset";
+    if (rst_n !== 1'b1 || edges_after_reset < QuietEdges) begin
+      if (evt_job_done !== 1'b0 || evt_write_err !== 1'b0) fail({"event output high ", when});
+    end
+    if (rst_n !== 1'b1 || edges_after_reset == 0) begin
+      if (thresh !== 1'b0) fail({"thresh high ", when});
+    end
+    if (rst_n === 1'b1 && edges_after_reset < QuietEdges) edges_after_reset++;
+  end
 
   // Apply reset to the block and its peers together
   task automatic apply_reset();
@@ -369,8 +386,8 @@ module cb_out_tb;
       cycle++;
       check_outputs(prev_wr, prev_rd, prev_thresh);
       if (cycle - start_cycle > MaxCycles) begin
-        fail($sformatf("phase %s hangs with %0d of %0d records read", name, read_count, records));
-        break;
+        $fatal(1, "cb_out_tb: FAIL, phase %s hangs with %0d of %0d records read, %0d errors before",
+               name, read_count, records, errors);
       end
     end
     rec_valid = 1'b0;
@@ -439,8 +456,13 @@ module cb_out_tb;
     sent = 0;
     begin
       int unsigned beats_seen;
-      beats_seen = 0;
+      int unsigned start_cycle;
+      beats_seen  = 0;
+      start_cycle = cycle;
       while (beats_seen < 5) begin
+        if (cycle - start_cycle > MaxCycles) begin
+          $fatal(1, "cb_out_tb: FAIL, no five write beats before the reset");
+        end
         drive();
         @(posedge clk);
         sample ();
