@@ -203,6 +203,22 @@ module cb_front_tb;
   initial clk = 1'b0;
   always #1.302 clk = ~clk;
 
+  // Return new garbage in the padding bytes past a unit's last LLR on every
+  // read, because the units must never use them. The byte 0x80 is left out,
+  // as the gather port never carries -128 in any byte.
+  function automatic logic [LlrBeatW-1:0] with_garbage(input logic [LlrBeatW-1:0] beat,
+                                                       input logic [2:0] beat_idx);
+    logic [LlrBeatW-1:0] value;
+    value = beat;
+    for (int lane = 0; lane < LlrsPerBeat; lane++) begin
+      if (LlrsPerBeat * int'(beat_idx) + lane >= LlrsPerUnit) begin
+        value[8*lane+:8] = 8'($urandom_range(254));
+        if (value[8*lane+:8] >= 8'h80) value[8*lane+:8] += 8'd1;
+      end
+    end
+    return value;
+  endfunction
+
   // LLR buffer: random grants, fixed latency, reset with the block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,7 +227,10 @@ module cb_front_tb;
     end else begin
       gather_gnt <= ($urandom_range(99) < gather_gnt_pct);
       gather_pipe_valid <= {gather_pipe_valid[1:0], gather_req && gather_gnt};
-      gather_pipe_data <= {gather_pipe_data[1:0], llr_mem[gather_slot][gather_unit][gather_beat]};
+      gather_pipe_data <= {
+        gather_pipe_data[1:0],
+        with_garbage(llr_mem[gather_slot][gather_unit][gather_beat], gather_beat)
+      };
     end
   end
 
@@ -402,7 +421,6 @@ module cb_front_tb;
           int index;
           index = LlrsPerUnit * u + LlrsPerBeat * b + lane;
           if (LlrsPerBeat * b + lane < LlrsPerUnit) beat[8*lane+:8] = llr_byte(llr[index]);
-          else beat[8*lane+:8] = 8'h00;
         end
         llr_mem[slot][unit0+u][b] = beat;
       end
