@@ -8,7 +8,11 @@ module cb_sched_tb #(
 
   localparam int unsigned Jobs = 120;
   localparam int unsigned GatherLatency = 6;
-  localparam int unsigned MaxCycles = 300000;
+  localparam int unsigned MaxCycles = 50000;
+  localparam int unsigned DoorbellCycles = 32;
+  localparam int unsigned QueueWaitCycles = 20000;
+  localparam int unsigned ResetWaitCycles = 2000;
+  localparam int unsigned WatchdogCycles = 100000;
 
   logic clk;
   logic rst_n;
@@ -150,6 +154,7 @@ module cb_sched_tb #(
   int unsigned records;
   int unsigned invalid_records;
   int unsigned dispatches;
+  int unsigned results_taken;
   int unsigned accepted;
   int unsigned refused_full;
   int unsigned refused_header;
@@ -322,10 +327,17 @@ module cb_sched_tb #(
   endtask
 
   task automatic ring_doorbell(output logic [1:0] result, output logic [7:0] pairs_m1);
+    int unsigned waited;
     doorbell = 1'b1;
     @(negedge clk);
     doorbell = 1'b0;
-    while (!doorbell_done) @(negedge clk);
+    waited   = 0;
+    while (!doorbell_done) begin
+      if (waited++ == DoorbellCycles) begin
+        $fatal(1, "cb_sched_tb: FAIL, no doorbell answer within %0d cycles", DoorbellCycles);
+      end
+      @(negedge clk);
+    end
     result   = doorbell_result;
     pairs_m1 = doorbell_pairs_m1;
   endtask
@@ -425,7 +437,10 @@ module cb_sched_tb #(
     if (rst_n) begin
       for (int unsigned core = 0; core < NumCores; core++) begin
         if (gather_done[core]) slot_gathers[gather_done_slot[core]]--;
-        if (result_valid[core] && result_ready[core]) core_busy[core] = 1'b0;
+        if (result_valid[core] && result_ready[core]) begin
+          core_busy[core] = 1'b0;
+          results_taken++;
+        end
         if (pair_valid[core]) begin
           if (!pair_ready[core]) fail("pair offered to a busy core");
           if (!snap_take) fail("dispatch without a snapshot take");
@@ -496,11 +511,68 @@ module cb_sched_tb #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Stop a hung test on the cycle count
+  always @(posedge clk) begin
+    if (cycle == WatchdogCycles) begin
+      $fatal(1, "cb_sched_tb: FAIL, watchdog after %0d cycles, %0d errors before", cycle, errors);
+    end
+  end
+
+  // Check that the outputs stay quiet in reset
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      if (pair_valid !== '0 || snap_take !== 1'b0 || rec_valid !== 1'b0) begin
+        fail("pair or record offered in reset");
+      end
+      if (bind_pulse !== 1'b0 || release_pulse !== 1'b0 || doorbell_done !== 1'b0) begin
+        fail("bind, release or doorbell answer in reset");
+      end
+      if (queue_count !== '0 || queue_full !== 1'b0 || head_wait !== 1'b0) begin
+        fail("job queue not empty in reset");
+      end
+      if (busy !== 1'b0 || pending !== 1'b0) fail("busy or pending in reset");
+    end
+  end
+
+  // Wait at a negedge until the queue has room
+  task automatic wait_queue_room();
+    int unsigned start;
+    start = cycle;
+    while (queue_full) begin
+      if (cycle - start > QueueWaitCycles) begin
+        $fatal(1, "cb_sched_tb: FAIL, queue still full after %0d cycles", QueueWaitCycles);
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Clear the fake slots, cores and expectations as the peers reset
+  task automatic reset_peers();
+    expected.delete();
+    fills.delete();
+    dispatched_gen.delete();
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      core_busy[core] = 1'b0;
+      cores[core].gathered = 1'b0;
+    end
+    slot_gathers[0] = 0;
+    slot_gathers[1] = 0;
+    slot_full = '0;
+    slot_bound = '0;
+    slot_tag = '0;
+    slot_units = '0;
+    slot_older = 1'b0;
+    stage_we = 1'b0;
+    doorbell = 1'b0;
+    staged = '{default: '0};
+  endtask
+
   task automatic wait_idle();
     int unsigned start;
     start = cycle;
     while ((expected.size() != 0 || busy || pending) && cycle - start < MaxCycles) @(negedge clk);
     if (expected.size() != 0) fail($sformatf("%0d records missing", expected.size()));
+    if (busy || pending) fail("still busy with every record out");
   endtask
 
   initial begin
@@ -509,6 +581,7 @@ module cb_sched_tb #(
     records = 0;
     invalid_records = 0;
     dispatches = 0;
+    results_taken = 0;
     accepted = 0;
     refused_full = 0;
     refused_header = 0;
@@ -575,7 +648,7 @@ module cb_sched_tb #(
     // Back-to-back jobs staged while earlier pairs still decode
     for (int unsigned index = 0; index < Jobs; index++) begin
       if (index % 40 == 0) rec_ready_percent = $urandom_range(20, 100);
-      while (queue_full) @(negedge clk);
+      wait_queue_room();
       job = random_job((index % 10 == 0) ? 80 : 10);
       post_job(job, 1'b0, 1'b0);
       if (index % 20 == 0) begin
@@ -585,8 +658,66 @@ module cb_sched_tb #(
     end
     wait_idle();
 
-    $display("cb_sched_tb: %0d jobs accepted, %0d records, %0d dispatched, %0d invalid", accepted,
-             records, dispatches, invalid_records);
+    // Load the queue and the cores, hold the records, then reset mid-cycle
+    begin
+      int unsigned start;
+      int unsigned start_results;
+      int unsigned start_records;
+      bit loaded;
+      rec_ready_percent = 0;
+      hold_fills = 1'b1;
+      start_results = results_taken;
+      for (int unsigned index = 0; index < QueueDepth - 1; index++) begin
+        job = random_job(10);
+        job.unit_count = 64;
+        job.sizes[0] = {1'b1, 22'd0, 1'b1, 8'd0};
+        for (int unsigned cand = 0; cand < job.cand_count; cand++) begin
+          job.cands[cand] = {12'd0, 4'h1, 3'd0, 5'd8, 8'($urandom_range(56))};
+        end
+        post_job(job, 1'b0, 1'b0);
+      end
+      hold_fills = 1'b0;
+      start = cycle;
+      loaded = 1'b0;
+      while (!loaded && cycle - start < ResetWaitCycles) begin
+        @(negedge clk);
+        loaded = 1'b0;
+        for (int unsigned core = 0; core < NumCores; core++) loaded |= core_busy[core];
+        loaded &= pending && (queue_count >= 3'd2) && (results_taken > start_results);
+      end
+      if (!loaded) fail("no cycle with jobs queued, a core busy and records held");
+      $display("cb_sched_tb: reset with %0d jobs queued, %0d records expected, %0d results held",
+               queue_count, expected.size(), results_taken - start_results);
+      #0.5 rst_n = 1'b0;
+      reset_peers();
+      repeat (3) @(negedge clk);
+      rec_ready_percent = 100;
+      rst_n = 1'b1;
+      if (queue_count != '0 || queue_full || busy || pending || head_wait || rec_valid) begin
+        fail("state left after reset");
+      end
+
+      // Post a job in the first cycle after reset
+      start_records = records;
+      job = random_job(6);
+      job.cands[0] = {12'd0, 4'h3, 3'd0, 5'd4, 8'd0};
+      job.sizes[0][31] = 1'b1;
+      job.sizes[0][8] = 1'b0;
+      job.sizes[1][31] = 1'b1;
+      job.sizes[1][8] = 1'b0;
+      job.unit_count = 64;
+      post_job(job, 1'b0, 1'b0);
+      wait_idle();
+      if (records - start_records != pair_count(job)) begin
+        fail($sformatf(
+             "%0d records after reset, expected %0d", records - start_records, pair_count(job)));
+      end
+      $display("cb_sched_tb: job after reset gave %0d records", records - start_records);
+    end
+
+    $display(
+        "cb_sched_tb: %0d jobs accepted, %0d records, %0d dispatched, %0d invalid in %0d cycles",
+        accepted, records, dispatches, invalid_records, cycle);
     if (invalid_records == 0 || dispatches == 0 || refused_header != 6 || refused_full != 1) begin
       fail("a case was not exercised");
     end
