@@ -3,8 +3,9 @@
 MUTANT_SCRIPT := scripts/mutants.py
 MUTANT_JOBS ?= 2
 
-# Units whose own tests pass; cb_csr, cb_tbl and cb_top join with the top-level test
-MUTANT_UNITS := cb_out cb_llr_in cb_sched cb_rrec cb_quant cb_plan cb_pe cb_path cb_dec cb_core
+# Units whose own tests pass; cb_csr and cb_tbl are tested by the top-level test
+MUTANT_UNITS := cb_out cb_llr_in cb_sched cb_rrec cb_quant cb_plan cb_pe cb_path cb_dec cb_core \
+  cb_csr cb_tbl
 
 TESTS += mutants
 
