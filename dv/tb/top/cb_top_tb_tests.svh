@@ -581,20 +581,24 @@
     else tb_tbl_stage(set, image);
   endtask
 
+  // Keep the race flags static, because Verilator copies the locals that a fork captures
+  bit race_running = 0;
+  bit race_stopped = 1;
+
   // Boundary writes, loads and commits racing in-flight decodes
   task automatic test_race();
     int fill;
     int job;
     job_desc desc;
-    bit running = 1;
-    bit stopped = 0;
+    race_running = 1;
+    race_stopped = 0;
     start_block(0);
     fill = new_fill(64, 4, 12);
     for (int p = 0; p < 16; p++) place(fill, 4 * p, frame(0, 40, 4, 0, p % 2), 4 + 2 * p);
     fork
       begin
         int round = 0;
-        while (running) begin
+        while (race_running) begin
           for (int b = 1; b <= 15; b++)
             set_boundary(b, boundary_default[b-1] + int'($urandom % 60) - 30);
           if (round % 3 == 0) try_load($urandom % 16, (round % 2) ? image_uniform3[round % 16]
@@ -603,7 +607,7 @@
           idle_cycles($urandom % 300);
           round++;
         end
-        stopped = 1;
+        race_stopped = 1;
       end
     join_none
     for (int j = 0; j < 4; j++) begin
@@ -617,8 +621,8 @@
     wait_records();
 
     // Wait for the last round, because a load can outlast any fixed delay
-    running = 0;
-    while (!stopped) @(posedge clk);
+    race_running = 0;
+    while (!race_stopped) @(posedge clk);
     while (write_lock || read_lock) @(posedge clk);
     if (generations_seen.size() < 3)
       fail($sformatf("coverage: records saw %0d generations, expected at least 3",
