@@ -139,6 +139,35 @@ def test_committed_images():
           and 0 < codes[0] and codes[-1] < 4096)
 
 
+def test_design():
+    # Check the properties that every information-bottleneck set must have
+    problems = []
+    for kind in ("ib4", "ib3"):
+        classes = 4 if kind.endswith("3") else 8
+        for index in range(gen_tables.SET_COUNT):
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            metric = table_set.metric[:classes]
+            if metric != sorted(metric) or metric[-1] != gen_tables.METRIC_MAX or metric[0] < 1:
+                problems.append(f"{kind}_{index:02d} metric {metric}")
+            agree = table_set.g[:, 1, :classes, :classes]
+            if np.any(agree >> 3):
+                problems.append(f"{kind}_{index:02d} agreeing g cell flips the sign")
+            if np.any(np.diff(agree & 7, axis=2) < 0):
+                problems.append(f"{kind}_{index:02d} agreeing g falls as |b| grows")
+    check("information-bottleneck sets have sane metrics and g tables", not problems,
+          str(problems[:4]))
+
+    # Place the six codes of the accuracy table near their float 1% points
+    codes = {code.name: code for code in gen_tables.mix_codes()}
+    float_points = {"DCI A=12 AL=2": -3.32, "DCI A=140 AL=2": 4.75, "DCI A=12 AL=4": -6.68,
+                    "DCI A=140 AL=4": 0.62, "DCI A=12 AL=8": -9.62, "DCI A=140 AL=8": -2.74}
+    offsets = {name: round(codes[name].operating_snr - point, 2)
+               for name, point in float_points.items()}
+    print(f"  operating point less float 1% point, dB: {offsets}")
+    check("operating points within 0.3 dB of the float 1% points",
+          all(abs(offset) <= 0.3 for offset in offsets.values()), str(offsets))
+
+
 def quantize(table_set, values):
     count = 3 if table_set.three_bit else 7
     thresholds = np.asarray(table_set.thresholds[:count])
@@ -220,6 +249,7 @@ def main():
     test_round_trip(rng)
     test_crc(rng)
     test_committed_images()
+    test_design()
     test_decoding(rng)
     print(f"{results['passed']} passed, {results['failed']} failed")
     return 1 if results["failed"] else 0
