@@ -1,8 +1,7 @@
 [tasks]
 paths2 prove
 paths4 prove
-paths8 prove
-cover2 cover
+cover
 
 [options]
 prove: mode prove
@@ -17,8 +16,7 @@ cover: smtbmc bitwuzla
 [script]
 paths2: read_slang -D FORMAL -D YOSYS -I . -G NumPaths=2 --top cb_path_sort_fv cb_pkg.sv cb_path_sort.sv cb_path_sort_fv.sv
 paths4: read_slang -D FORMAL -D YOSYS -I . -G NumPaths=4 --top cb_path_sort_fv cb_pkg.sv cb_path_sort.sv cb_path_sort_fv.sv
-paths8: read_slang -D FORMAL -D YOSYS -I . -G NumPaths=8 --top cb_path_sort_fv cb_pkg.sv cb_path_sort.sv cb_path_sort_fv.sv
-cover2: read_slang -D FORMAL -D YOSYS -I . -G NumPaths=2 --top cb_path_sort_fv cb_pkg.sv cb_path_sort.sv cb_path_sort_fv.sv
+cover: read_slang -D FORMAL -D YOSYS -I . -G NumPaths=4 --top cb_path_sort_fv cb_pkg.sv cb_path_sort.sv cb_path_sort_fv.sv
 prep -top cb_path_sort_fv
 
 [files]

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 80
+cover: depth 8
 
 [engines]
 smtbmc bitwuzla

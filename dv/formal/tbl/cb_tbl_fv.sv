@@ -269,8 +269,10 @@ module cb_tbl_fv
   end
 
 `ifdef FORMAL
-  // Reach a snapshot that holds a mapped bank
-  fv_cover_held : cover property (@(posedge clk_i) rst_ni && referenced != '0);
+  // Reach a load start with every slot held, and two releases with a take
+  fv_cover_load_full : cover property (@(posedge clk_i)
+      rst_ni && load_start && in_flight == InFlightW'(MaxInFlight));
+  fv_cover_release_take : cover property (@(posedge clk_i) rst_ni && &release_valid && take);
 `endif
 
 `ifndef FORMAL

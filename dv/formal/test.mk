@@ -1,0 +1,58 @@
+# Proofs with SymbiYosys and their harnesses in the simulator
+
+FORMAL_DIR := dv/formal
+FORMAL_BUILD := $(BUILD_DIR)/formal
+SBY ?= sby
+
+# Each proof: folder, .sby file, task
+FORMAL_RUN_sort-paths2 := sort cb_path_sort paths2
+FORMAL_RUN_sort-paths4 := sort cb_path_sort paths4
+FORMAL_RUN_sort-cover := sort cb_path_sort cover
+FORMAL_RUN_rob-prove := rob cb_sched_rob prove
+FORMAL_RUN_rob-cover := rob cb_sched_rob cover
+FORMAL_RUN_tbl-prove := tbl cb_tbl prove
+FORMAL_RUN_tbl-cover := tbl cb_tbl cover
+FORMAL_RUNS := sort-paths2 sort-paths4 sort-cover rob-prove rob-cover tbl-prove tbl-cover
+
+FV_SIMS := test-fv-sort-2 test-fv-sort-4 test-fv-sort-8 test-fv-rob test-fv-rob-large test-fv-tbl
+TESTS += $(FV_SIMS)
+
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_RUNS)) $(FV_SIMS)
+
+formal: formal-sim $(addprefix formal-,$(FORMAL_RUNS))
+	@echo "formal: $(words $(FORMAL_RUNS)) passed, 0 failed"
+
+formal-sim: $(FV_SIMS)
+
+# Run one proof and print its mode, depth, result and time
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+	@echo "formal: $* started"
+	@mkdir -p $(FORMAL_BUILD)
+	@command -v $(SBY) >/dev/null || { echo "error: $(SBY) not found on PATH" >&2; exit 1; }
+	@cd $(FORMAL_DIR)/$(word 1,$(FORMAL_RUN_$*)) && \
+	  $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $(word 2,$(FORMAL_RUN_$*)).sby \
+	  $(word 3,$(FORMAL_RUN_$*)) > /dev/null \
+	  || { grep -E 'summary|DONE' $(abspath $(FORMAL_BUILD))/$*/logfile.txt >&2; \
+	       echo "formal: $* FAILED, log in $(FORMAL_BUILD)/$*" >&2; exit 1; }
+	@grep -E 'summary: +(successful|reached)' $(FORMAL_BUILD)/$*/logfile.txt | sed -E 's/^SBY [^]]*\] summary: */  /'
+	@echo "formal: $* $$(cat $(FORMAL_BUILD)/$*/status | cut -d' ' -f1)," \
+	  "$$(sed -n 's/^mode //p' $(FORMAL_BUILD)/$*/config.sby)" \
+	  "depth $$(sed -n 's/^depth //p' $(FORMAL_BUILD)/$*/config.sby)," \
+	  "$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$*/logfile.txt) s"
+
+# Same properties under random stimulus
+test-fv-sort-2 test-fv-sort-4 test-fv-sort-8: test-fv-sort-%:
+	@echo "test: cb_path_sort_fv_tb ($* paths), seed $(SEED)"
+	$(call sim_run,$(FORMAL_DIR)/sort/cb_path_sort_fv_tb.f,cb_path_sort_fv_tb,$(SEED),-G NumPaths=$*)
+
+test-fv-rob:
+	@echo "test: cb_sched_rob_fv_tb (2 cores, 4 entries), seed $(SEED)"
+	$(call sim_run,$(FORMAL_DIR)/rob/cb_sched_rob_fv_tb.f,cb_sched_rob_fv_tb,$(SEED),-G NumCores=2 -G RobEntries=4)
+
+test-fv-rob-large:
+	@echo "test: cb_sched_rob_fv_tb (4 cores, 16 entries), seed $(SEED)"
+	$(call sim_run,$(FORMAL_DIR)/rob/cb_sched_rob_fv_tb.f,cb_sched_rob_fv_tb,$(SEED),-G NumCores=4 -G RobEntries=16)
+
+test-fv-tbl:
+	@echo "test: cb_tbl_fv_tb (2 cores, 3 snapshots in flight), seed $(SEED)"
+	$(call sim_run,$(FORMAL_DIR)/tbl/cb_tbl_fv_tb.f,cb_tbl_fv_tb,$(SEED),-G NumCores=2 -G MaxInFlight=3)
