@@ -140,7 +140,7 @@ The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs
 Table store
 -----------
 
-The loader state machine has the states ``LOAD_IDLE``, ``LOAD_ADDR``, ``LOAD_DATA`` and ``LOAD_CHECK``. A load takes the lowest free bank, where a bank is free when it is neither mapped nor staged nor held by a reference count nor being loaded. It reads the image as four bursts of 16 beats, writes every beat into the store and folds beats 0 to 62 into a CRC-32 that processes one 128-bit beat a cycle. A read error ends the load at the end of its burst. ``LOAD_CHECK`` compares the CRC with beat 63 and stages the bank for its set.
+The loader state machine has the states ``LOAD_IDLE``, ``LOAD_ADDR``, ``LOAD_DATA`` and ``LOAD_CHECK``. A load takes the lowest free bank, where a bank is free when it is neither mapped nor staged nor held by a reference count nor being loaded. It reads the image as four bursts of 16 beats and writes every beat into the store. Beats 0 to 62 are also registered and folded into a CRC-32 in the next cycle, one 128-bit beat a cycle. A read error ends the load at the end of its burst. ``LOAD_CHECK`` compares the CRC with beat 63 and stages the bank for its set.
 
 A commit writes the set map, the boundaries and the generation in one cycle. The snapshot presented to the scheduler is the registered state, so a pair dispatched in the commit cycle sees the state before it. Each bank has a 6-bit reference count. A dispatch adds one to the bank of every set mapped in the snapshot, and a core that hands its result back subtracts one for every set mapped in the pair's snapshot. Each bank also has a load serial, incremented when a load into it starts, so that a core can tell a reloaded bank from the image it already holds.
 
@@ -172,7 +172,7 @@ Index memory and lazy copy
    ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
 
 Sequencer
-   ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StRank``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the penalty sums of ``cb_path_pen`` and make one fork step. Rate-1 and SPC nodes take the order of the 8 least reliable positions from ``cb_path_rank`` and make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter.
+   ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the penalty sums of ``cb_path_pen`` and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
 
 Sorter
    ``cb_path_sort`` keeps the L best of 16 candidates. The candidate sums are added in front of its first register. Stage 1 compares every pair of candidates, with ties going to the lower index (the order of 2p + b). Stage 2 counts each candidate's rank and places rank s into slot s. The kept list appears two cycles after the candidates. An assertion checks every output against the candidates it came from.
@@ -181,7 +181,7 @@ Partial sums, decoded bits and CRC
    ``cb_path_psum`` keeps one copy of the left partial sums of levels 0 to 7 per path with a pointer per path and level, and forms the partial-sum input of a g chunk from the last node's decisions and the stored levels. ``cb_path_mem`` keeps the decoded info bits of each path in 22 segments of 8 bits with a pointer per path and segment. ``cb_path_crc`` keeps a 24-bit accumulator, a fail flag and an 8-bit RNTI mask per path. All three copy their parents' state (or pointers) on a fork, in the same cycle as the index memory.
 
 Post-decision checks
-   After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. It waits one cycle for the registered best metrics and then checks for an early stop (every path failed, or the best metric above the checkpoint threshold). These steps overlap the operations of the next node, and the sequencer waits for them only before its next fork or commit. The checks are skipped after the last node.
+   After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. Two stages behind the last window it samples the best metrics and checks for an early stop (every path failed, or the best metric above the checkpoint threshold). The walk and the check overlap the operations of the next node. The sequencer waits only for the walk before its next fork or commit, and an early stop ends the decode whatever was forked since. The checks are skipped after the last node.
 
 Rank and result
    After the last node the sequencer picks the best passing path, or the best path when none passes, with a tree of comparisons that gives ties to the lower slot. It then reads the winner's decoded bits one segment of 8 a cycle into the payload register and names the lowest RNTI left in its mask. The cycle count runs from the first operation to the result.
@@ -196,7 +196,7 @@ The block has one clock and no gated clocks. The clock-gate wrapper ``cb_clock_g
 Timing and area
 ---------------
 
-The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for each unit at its default parameters (one core, 64 units, 4 reorder entries), and from ``make synth TOP=cb_top SYNTH_BUILD=small`` and ``SYNTH_BUILD=large`` for the two builds. The large build was synthesized just before the register block began to hold reads behind accepted writes, a change that adds five cells. Synthesis uses the slow-corner ASAP7 libraries, the 2,604 ps clock of ``syn/cb.sdc`` and 20 % of the period as input and output delay on every port of the synthesized top. Area is cell area in µm², macros included. Synthesis does not time hold, and no layout has been run.
+The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for each unit at its default parameters (one core, 64 units, 4 reorder entries), and from ``make synth TOP=cb_top SYNTH_BUILD=small`` and ``SYNTH_BUILD=large`` for the two builds. Synthesis uses the slow-corner ASAP7 libraries, the 2,604 ps clock of ``syn/cb.sdc`` and 20 % of the period as input and output delay on every port of the synthesized top. Area is cell area in µm², macros included. Synthesis does not time hold, and no layout has been run.
 
 .. list-table::
    :header-rows: 1
@@ -222,10 +222,10 @@ The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for ea
      - 3,962
      - 294
    * - ``cb_tbl``
-     - 7,733
-     - 1,052
-     - 8,017
-     - -153
+     - 8,021
+     - 1,181
+     - 8,056
+     - -23
    * - ``cb_out``
      - 8,326
      - 2,236
@@ -252,29 +252,29 @@ The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for ea
      - 37,186
      - -169
    * - ``cb_path``
-     - 157,499
-     - 10,115
-     - 20,013
-     - -59
+     - 163,940
+     - 10,402
+     - 20,792
+     - -58
    * - ``cb_core``
-     - 546,035
-     - 66,196
-     - 75,055
-     - -1,820
+     - 551,024
+     - 66,290
+     - 75,556
+     - -2,014
    * - ``cb_top``, small build
-     - 578,663
-     - 74,060
-     - 94,073
-     - -964
+     - 587,768
+     - 74,460
+     - 95,298
+     - -565
    * - ``cb_top``, large build
-     - 2,235,790
-     - 273,103
-     - 326,852
-     - -530
+     - 2,248,276
+     - 274,318
+     - 328,277
+     - -1,473
 
-Neither build meets the clock. The worst paths of both run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the slack of ``cb_core`` and those of the two builds differ by more than their logic does. Two more paths miss the clock at unit level.
+Neither build meets the clock. The worst paths of both run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the slacks of ``cb_core`` and of the two builds differ by more than their logic does. Two more paths miss the clock at unit level.
 
-* In ``cb_tbl``, the CRC-32 of a whole 128-bit beat is computed in one cycle, from ``m_axi_rdata_i`` to ``crc_q``. This path starts at a block port, so it stays in the full design.
+* In ``cb_tbl``, the CRC-32 of a whole 128-bit beat is computed in one cycle, from ``crc_q`` and the registered beat back to ``crc_q``.
 * In ``cb_pe``, the path runs from ``op_level_i`` through the level decode, the index-memory read and the LUT lookup to the lane results and the index memory. Inside the core it starts at a register of the path unit.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
@@ -287,10 +287,10 @@ The decoder cycle counts below were measured in simulation. They are the record'
      - target
      - measured by
    * - full decode, N = 512, K = 164, L = 8
-     - 614 to 624 cycles
+     - 569 to 579 cycles
      - 1,500
      - ``make core-test``, ``make test-cb-dec``, ``make top-test-b``, ``make top-long`` (seed 1)
    * - 64 such decodes on the small build, doorbell to last write response
-     - 39,772 cycles at level 4, 40,412 at level 16
+     - 36,892 cycles at level 4, 37,532 at level 16
      - 110,000
      - ``make top-test-b`` and ``make top-long`` (seed 1)

@@ -67,7 +67,7 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - selection sort with ties to the lower index, candidates with many equal metrics, every list size
    * - ``dv/tb/dec/cb_dec_tb.sv``
      - ``cb_dec`` (plan, PE array and path unit)
-     - bit-exact model through DPI-C with the committed table images: clean, noisy and noise-only codes, checkpoint thresholds, an unlisted RNTI, resets in mid-decode and random codes and list sizes
+     - bit-exact model through DPI-C with the committed table images, on clean, noisy and noise-only codes, checkpoint thresholds, an unlisted RNTI, resets in mid-decode and random codes and list sizes. It times every fork step by node class and fails past 4 cycles.
 
 Core testbench
 --------------
@@ -185,7 +185,7 @@ The runs below were made on the committed design with seed 1.
    * - the model, generator, table and unit targets of ``make test``
      - pass
    * - ``make core-test``, ``make core-saved``
-     - pass, worst full decode 624 cycles
+     - pass, worst full decode 579 cycles
    * - ``make top-test-b``
      - 9 of 9 tests pass
    * - ``make top-test-a``
