@@ -1204,8 +1204,8 @@
     post(fill, job);
     wait_records();
     total = u_mem.last_b_cycle - start;
-    note($sformatf("%s: %0d decodes on %0d cores in %0d cycles (target 110000)", label, decodes,
-                   NUM_CORES, total));
+    note($sformatf("%s: %0d decodes, 64 a core, in %0d cycles (target 110000)", label, decodes,
+                   total));
     note($sformatf("%s: decoder cycles a pair max %0d mean %0d (target 1500)", label, cycles_max,
                    cycles_decodes ? cycles_sum / cycles_decodes : 0));
 

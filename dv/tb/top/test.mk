@@ -1,21 +1,27 @@
-# Top-level tests of the small build
+# Top-level tests of both builds
 
 TOP_TB := dv/tb/top
 TOP_TB_BUILD := $(BUILD_DIR)/toptb
 TOP_TB_IMAGES := $(TOP_TB_BUILD)/images
 TOP_TB_FRAMES := dv/tests/cases/top/frames.txt
 TOP_TB_DPI := $(TOP_TB)/cb_top_tb.cpp $(sort $(wildcard dv/model/cbm/cbm_*.cpp))
-TOP_VERILATOR_JOBS ?= 2
 TOP_TB_ARGS = +images=$(TOP_TB_IMAGES) +frames=$(TOP_TB_FRAMES) +seed=$(SEED)
 
-# CI set, split in two runs that make -j2 can overlap
+# Testbench parameters of each build, from the build list of the top-level Makefile
+TOP_BUILD ?= small
+top_params = $(addprefix -G ,$(PARAMS_$(1)))
+top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $(call top_params,$(1)))
+
+# CI sets, the small one split in two runs that make -j2 can overlap
 TOP_TESTS_A := regs,unaligned,meet,smoke,invalid,doorbell,errors,reset,stop,thresh,dci
 TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3
+TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset
 TOP_TESTS_LONG := throughput16,random
 
-TESTS += top-test
+TESTS += top-test top-large-test
 
-.PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames top-verilator
+.PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames
+.PHONY: top-large-test top-large-throughput top-verilator coverage
 
 # Table images come from the table generator, written once into the build folder
 $(TOP_TB_IMAGES)/boundaries.txt: tables/gen_tables.py tables/image.py
@@ -30,28 +36,92 @@ top-frames:
 	$(PYTHON) $(TOP_TB)/make_frames.py --output $(TOP_TB_FRAMES)
 
 top-smoke: top-images
-	@echo "test: top-level smoke, seed $(SEED)"
-	$(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI)) $(TOP_TB_ARGS) +tests=smoke
+	@echo "test: top-level smoke ($(TOP_BUILD) build), seed $(SEED)"
+	$(call top_sim,$(TOP_BUILD)) $(TOP_TB_ARGS) +tests=smoke
 
 top-test-a: top-images
 	@echo "test: top-level set A, seed $(SEED)"
-	$(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI)) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_A)
+	$(call top_sim,small) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_A)
 
 top-test-b: top-images
 	@echo "test: top-level set B, seed $(SEED)"
-	$(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI)) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_B) +random_jobs=6
+	$(call top_sim,small) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_B) +random_jobs=6
 
 top-test: top-test-a top-test-b
 
+top-large-test: top-images
+	@echo "test: top-level set of the large build, seed $(SEED)"
+	$(call top_sim,large) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_LARGE) +random_jobs=6
+
+# 256 decodes at levels 4 and 16 take over a minute, so they stay out of CI
+top-large-throughput: top-images
+	@echo "test: throughput of the large build, seed $(SEED)"
+	$(call top_sim,large) $(TOP_TB_ARGS) +tests=throughput,throughput16 +watchdog=4000000
+
 top-long: top-images
 	@echo "test: top-level long set, seed $(SEED)"
-	$(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI)) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_LONG) +random_jobs=40 +watchdog=6000000
+	$(call top_sim,small) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_LONG) +random_jobs=40 +watchdog=6000000
 
-# The same testbench under Verilator, for coverage runs
+# Verilator build of the testbench, for coverage. Tasks stay separate functions
+# (-fno-inline-funcs), because inlining every register access into the test runner
+# made one coroutine of several hundred thousand lines that the compiler could not
+# finish. The tasks then touch module variables, which Verilator reports as IMPURE.
+TOP_VERILATOR_JOBS ?= 2
+TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -fno-inline-funcs --x-assign fast \
+  --output-split 20000 --output-split-cfuncs 2000
+TOP_VERILATOR_CFLAGS := -std=c++17 -O1
+TOP_COVERAGE_FLAGS := --coverage-line --coverage-user
+
+# Verilate and compile: folder, build, extra flags
+define top_verilate
+	@mkdir -p $(1)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(3) --top-module cb_top_tb $(addprefix -G,$(PARAMS_$(2))) \
+	  -F $(TOP_TB)/cb_top_tb.f $(abspath $(TOP_TB_DPI)) -CFLAGS '$(TOP_VERILATOR_CFLAGS)' \
+	  -Mdir $(1) -o Vcb_top_tb > $(1)/verilate.log
+	$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk -j $(TOP_VERILATOR_JOBS) Vcb_top_tb \
+	  > $(1)/compile.log
+endef
+
+TOP_VERILATOR_DIR := $(TOP_TB_BUILD)/verilator-$(TOP_BUILD)
+
 top-verilator: top-images
-	@echo "test: top-level smoke under Verilator"
-	@mkdir -p $(TOP_TB_BUILD)/verilator
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-	  --top-module cb_top_tb -F $(TOP_TB)/cb_top_tb.f $(abspath $(TOP_TB_DPI)) \
-	  -CFLAGS -std=c++17 -j $(TOP_VERILATOR_JOBS) -Mdir $(TOP_TB_BUILD)/verilator -o Vcb_top_tb
-	$(TOP_TB_BUILD)/verilator/Vcb_top_tb +verilator+seed+$(SEED) $(TOP_TB_ARGS) +tests=$${TOP_VERILATOR_TESTS:-smoke}
+	@echo "test: top-level build under Verilator ($(TOP_BUILD) build)"
+	$(call top_verilate,$(TOP_VERILATOR_DIR),$(TOP_BUILD),)
+	$(TOP_VERILATOR_DIR)/Vcb_top_tb +verilator+seed+$(SEED) +verilator+error+limit+1000 \
+	  $(TOP_TB_ARGS) +tests=$${TOP_VERILATOR_TESTS:-smoke} +random_jobs=6
+
+# Coverage: every CI test of both builds, one run each, merged and annotated
+VERILATOR_COVERAGE ?= verilator_coverage
+TOP_COVERAGE_DIR := $(TOP_TB_BUILD)/coverage
+top_comma := ,
+TOP_COVERAGE_SMALL := $(subst $(top_comma), ,$(TOP_TESTS_A) $(TOP_TESTS_B))
+TOP_COVERAGE_LARGE := $(subst $(top_comma), ,$(TOP_TESTS_LARGE))
+
+coverage: top-images
+	@echo "coverage: building the small and large testbenches with coverage"
+	$(call top_verilate,$(TOP_COVERAGE_DIR)/small,small,$(TOP_COVERAGE_FLAGS))
+	$(call top_verilate,$(TOP_COVERAGE_DIR)/large,large,$(TOP_COVERAGE_FLAGS))
+	@rm -f $(TOP_COVERAGE_DIR)/*.dat
+	@status=0; \
+	for build in small large; do \
+	  tests="$(TOP_COVERAGE_SMALL)"; \
+	  if [ $$build = large ]; then tests="$(TOP_COVERAGE_LARGE)"; fi; \
+	  for test in $$tests; do \
+	    echo "coverage: $$build $$test"; \
+	    $(TOP_COVERAGE_DIR)/$$build/Vcb_top_tb +verilator+seed+$(SEED) +verilator+error+limit+1000 \
+	      $(TOP_TB_ARGS) +tests=$$test +random_jobs=6 \
+	      +verilator+coverage+file+$(TOP_COVERAGE_DIR)/$$build-$$test.dat \
+	      > $(TOP_COVERAGE_DIR)/$$build-$$test.log 2>&1 \
+	      || { echo "coverage: $$build $$test FAIL"; status=1; }; \
+	    grep -hE '^top: [a-z0-9_]+ (PASS|FAIL)' $(TOP_COVERAGE_DIR)/$$build-$$test.log || true; \
+	  done; \
+	done; \
+	$(VERILATOR_COVERAGE) --write $(TOP_COVERAGE_DIR)/merged.dat $(TOP_COVERAGE_DIR)/*-*.dat; \
+	rm -rf $(TOP_COVERAGE_DIR)/annotated; \
+	$(VERILATOR_COVERAGE) --annotate $(TOP_COVERAGE_DIR)/annotated --annotate-min 1 \
+	  $(TOP_COVERAGE_DIR)/merged.dat > $(TOP_COVERAGE_DIR)/annotate.log; \
+	$(VERILATOR_COVERAGE) --write-info $(TOP_COVERAGE_DIR)/merged.info $(TOP_COVERAGE_DIR)/merged.dat; \
+	$(PYTHON) $(TOP_TB)/coverage_report.py $(TOP_COVERAGE_DIR)/merged.info \
+	  $(TOP_COVERAGE_DIR)/merged.dat | tee $(TOP_COVERAGE_DIR)/report.txt; \
+	exit $$status
