@@ -53,7 +53,7 @@ top-large-test: top-images
 	@echo "test: top-level set of the large build, seed $(SEED)"
 	$(call top_sim,large) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_LARGE) +random_jobs=6
 
-# 256 decodes at levels 4 and 16 take over a minute, so they stay out of CI
+# 256 decodes at levels 4 and 16 take over two CPU minutes, so they stay out of CI
 top-large-throughput: top-images
 	@echo "test: throughput of the large build, seed $(SEED)"
 	$(call top_sim,large) $(TOP_TB_ARGS) +tests=throughput,throughput16 +watchdog=4000000
