@@ -49,14 +49,15 @@ module cb_path
   localparam int unsigned Lanes = 8;
   localparam int unsigned PosW = $clog2(PeWidth);
   localparam int unsigned CountW = $clog2(MaxL + 1);
-  localparam int unsigned SumW = MetricEntryW + $clog2(PeWidth);
+  localparam int unsigned PenParts = 2;
+  localparam int unsigned PartW = MetricEntryW + $clog2(PeWidth / PenParts);
   localparam int unsigned NumCands = 2 * MaxL;
   localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1);
 
   logic [7:0][MetricEntryW-1:0] metric_tbl;
   logic [3:0] node_level;
-  logic [MaxL-1:0][SumW-1:0] sum_zero;
-  logic [MaxL-1:0][SumW-1:0] sum_one;
+  logic [MaxL-1:0][PenParts-1:0][PartW-1:0] part_zero;
+  logic [MaxL-1:0][PenParts-1:0][PartW-1:0] part_one;
 
   logic [CountW-1:0] sort_size;
   logic sort_valid;
@@ -119,7 +120,8 @@ module cb_path
   end
 
   cb_path_ctrl #(
-      .Lanes(Lanes)
+      .Lanes   (Lanes),
+      .PenParts(PenParts)
   ) u_ctrl (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -141,8 +143,8 @@ module cb_path
       .fork_valid_o        (fork_valid_o),
       .fork_parent_o       (fork_parent_o),
       .node_level_o        (node_level),
-      .sum_zero_i          (sum_zero),
-      .sum_one_i           (sum_one),
+      .part_zero_i         (part_zero),
+      .part_one_i          (part_one),
       .sort_size_o         (sort_size),
       .sort_valid_o        (sort_valid),
       .cand_valid_o        (cand_valid),
@@ -224,12 +226,17 @@ module cb_path
       .lane_bit_o          (lane_bit)
   );
 
-  cb_path_pen u_pen (
+  cb_path_pen #(
+      .Parts(PenParts)
+  ) u_pen (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (res_valid_i),
       .level_i     (node_level),
       .metric_tbl_i(metric_tbl),
       .alpha_i     (res_i),
-      .sum_zero_o  (sum_zero),
-      .sum_one_o   (sum_one)
+      .part_zero_o (part_zero),
+      .part_one_o  (part_one)
   );
 
   cb_path_sort #(

@@ -6,9 +6,10 @@ module cb_path_ctrl
   import cb_pkg::*;
 #(
     parameter int unsigned Lanes = 8,
+    parameter int unsigned PenParts = 2,
     localparam int unsigned PosW = $clog2(PeWidth),
     localparam int unsigned CountW = $clog2(MaxL + 1),
-    localparam int unsigned SumW = MetricEntryW + $clog2(PeWidth),
+    localparam int unsigned PartW = MetricEntryW + $clog2(PeWidth / PenParts),
     localparam int unsigned NumCands = 2 * MaxL,
     localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1),
     localparam int unsigned InfoCountW = PosW + 1
@@ -35,8 +36,8 @@ module cb_path_ctrl
     output logic        [      MaxL-1:0][PathIdxW-1:0]                   fork_parent_o,
     // Node penalties
     output logic        [           3:0]                                 node_level_o,
-    input  logic        [      MaxL-1:0][    SumW-1:0]                   sum_zero_i,
-    input  logic        [      MaxL-1:0][    SumW-1:0]                   sum_one_i,
+    input  logic        [      MaxL-1:0][PenParts-1:0][       PartW-1:0] part_zero_i,
+    input  logic        [      MaxL-1:0][PenParts-1:0][       PartW-1:0] part_one_i,
     // Sorter
     output logic        [    CountW-1:0]                                 sort_size_o,
     output logic                                                         sort_valid_o,
@@ -140,7 +141,6 @@ module cb_path_ctrl
   logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] flip_d, flip_q;
   logic [MaxL-1:0] toggled_d, toggled_q;
   logic [MaxL-1:0][MetricW-1:0] zero_sum_d, zero_sum_q;
-  logic [MaxL-1:0][SumW-1:0] zero_part_q;
   logic zero_part_valid_q;
 
   // Sorter input
@@ -148,6 +148,7 @@ module cb_path_ctrl
   logic [NumCands-1:0] cand_valid_d, cand_valid_q;
   logic [NumCands-1:0][MetricW-1:0] cand_base_d, cand_base_q;
   logic [NumCands-1:0][MetricW-1:0] cand_delta_d, cand_delta_q;
+  logic take_sums_d, take_sums_q;
 
   // Node bookkeeping
   logic [3:0] level;
@@ -243,10 +244,8 @@ module cb_path_ctrl
     logic [PathIdxW-1:0] parent;
     logic [PeWidth-1:0] parent_beta;
     logic [StepW-1:0] next_step;
-    logic take_sums;
 
     first_pos = '0;
-    take_sums = 1'b0;
     step_pos = '0;
     parent = '0;
     parent_beta = '0;
@@ -269,6 +268,7 @@ module cb_path_ctrl
     toggled_d = toggled_q;
     zero_sum_d = zero_sum_q;
     sort_go_d = 1'b0;
+    take_sums_d = 1'b0;
     cand_valid_d = cand_valid_q;
     cand_base_d = cand_base_q;
     cand_delta_d = cand_delta_q;
@@ -295,7 +295,9 @@ module cb_path_ctrl
     // Add up rate-0 penalties chunk by chunk
     if (zero_part_valid_q) begin
       for (int unsigned p = 0; p < MaxL; p++) begin
-        zero_sum_d[p] = zero_sum_q[p] + MetricW'(zero_part_q[p]);
+        for (int unsigned k = 0; k < PenParts; k++) begin
+          zero_sum_d[p] = zero_sum_d[p] + MetricW'(part_zero_i[p][k]);
+        end
       end
     end
 
@@ -341,8 +343,10 @@ module cb_path_ctrl
               cand_valid_d[2*p+1] = active_q[p];
               cand_base_d[2*p] = pm_q[p];
               cand_base_d[2*p+1] = pm_q[p];
+              cand_delta_d[2*p] = '0;
+              cand_delta_d[2*p+1] = '0;
             end
-            take_sums = 1'b1;
+            take_sums_d = 1'b1;
             sort_go_d = 1'b1;
             step_d = '0;
             step_last_d = '0;
@@ -544,15 +548,8 @@ module cb_path_ctrl
       rank_valid_o = 1'b0;
       lead_step_d = 1'b0;
       sort_go_d = 1'b0;
+      take_sums_d = 1'b0;
       state_d = StDone;
-    end
-
-    // Select the penalty sums last, because they arrive late in the cycle
-    if (take_sums) begin
-      for (int unsigned p = 0; p < MaxL; p++) begin
-        cand_delta_d[2*p]   = MetricW'(sum_zero_i[p]);
-        cand_delta_d[2*p+1] = MetricW'(sum_one_i[p]);
-      end
     end
   end
 
@@ -595,6 +592,7 @@ module cb_path_ctrl
       beta_level_q <= '0;
       active_q <= '0;
       sort_go_q <= 1'b0;
+      take_sums_q <= 1'b0;
       read_seg_q <= '0;
       winner_q <= '0;
       status_q <= STATUS_OK;
@@ -619,6 +617,7 @@ module cb_path_ctrl
       beta_level_q <= beta_level_d;
       active_q <= active_d;
       sort_go_q <= sort_go_d;
+      take_sums_q <= take_sums_d;
       read_seg_q <= read_seg_d;
       winner_q <= winner_d;
       status_q <= status_d;
@@ -662,7 +661,6 @@ module cb_path_ctrl
     cand_valid_q <= cand_valid_d;
     cand_base_q <= cand_base_d;
     cand_delta_q <= cand_delta_d;
-    zero_part_q <= sum_zero_i;
   end
 
   // Outputs
@@ -675,10 +673,18 @@ module cb_path_ctrl
   assign sort_size_o = list_count_q;
   assign sort_valid_o = sort_go_q;
   assign cand_valid_o = cand_valid_q;
-  // Finish the candidate sums here, where the sorter's first stage has room for the add
+  // Finish the candidate sums in the sorter's first stage
+  // The penalty groups of a leaf or repetition node join the base and delta in one adder
+  // tree here, which keeps that fork step at 4 cycles with the penalty sums registered.
   always_comb begin
-    for (int unsigned i = 0; i < NumCands; i++) begin
-      cand_metric_o[i] = cand_base_q[i] + cand_delta_q[i];
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      cand_metric_o[2*p]   = cand_base_q[2*p] + cand_delta_q[2*p];
+      cand_metric_o[2*p+1] = cand_base_q[2*p+1] + cand_delta_q[2*p+1];
+      for (int unsigned k = 0; k < PenParts; k++) begin
+        cand_metric_o[2*p] = cand_metric_o[2*p] + (take_sums_q ? MetricW'(part_zero_i[p][k]) : '0);
+        cand_metric_o[2*p+1] =
+            cand_metric_o[2*p+1] + (take_sums_q ? MetricW'(part_one_i[p][k]) : '0);
+      end
     end
   end
   assign beta_level_o = beta_level_q;
