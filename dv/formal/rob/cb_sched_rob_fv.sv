@@ -21,33 +21,34 @@ module cb_sched_rob_fv
 
   localparam logic [IdxW-1:0] LastIdx = IdxW'(RobEntries - 1);
 
-  logic                                    free;
-  logic [                 3:0]             alloc_idx;
-  logic                                    alloc;
-  logic [         JobTagW-1:0]             alloc_serial_q;
-  logic [NumCores-1:0]                     result_valid;
-  logic [NumCores-1:0][                3:0] result_rob_idx;
-  core_result_t [NumCores-1:0]             result;
-  logic                                    rec_valid;
-  record_t                                 rec;
-  logic                                    rec_last;
-  logic                                    pending;
-  logic                                    waiting;
-  logic                                    retire;
+  logic                                       free;
+  logic         [           3:0]              alloc_idx;
+  logic                                       alloc;
+  logic         [   JobTagW-1:0]              alloc_serial_q;
+  logic         [  NumCores-1:0]              result_valid;
+  logic         [  NumCores-1:0][        3:0] result_rob_idx;
+  core_result_t [  NumCores-1:0]              result;
+  logic                                       rec_valid;
+  record_t                                    rec;
+  logic                                       rec_last;
+  logic                                       pending;
+  logic                                       waiting;
+  logic                                       retire;
 
   // Shadow FIFO in allocation order, and the state of every entry
-  logic [RobEntries-1:0][IdxW-1:0]         fifo_idx_q;
-  logic [RobEntries-1:0]                   fifo_invalid_q;
-  logic [IdxW-1:0]                         fifo_head_q;
-  logic [IdxW-1:0]                         fifo_tail_q;
-  logic [CountW-1:0]                       count_q;
-  logic [JobTagW-1:0]                      retire_serial_q;
-  logic [RobEntries-1:0]                   live_q;
-  logic [RobEntries-1:0]                   returned_q;
-  logic [RobEntries-1:0][JobTagW-1:0]      entry_serial_q;
-  logic [RobEntries-1:0]                   entry_invalid_q;
-  logic                                    head_invalid;
-  logic                                    head_ready;
+  logic         [RobEntries-1:0][   IdxW-1:0] fifo_idx_q;
+  logic         [RobEntries-1:0]              fifo_invalid_q;
+  logic         [      IdxW-1:0]              fifo_head_q;
+  logic         [      IdxW-1:0]              fifo_tail_q;
+  logic         [    CountW-1:0]              count_q;
+  logic         [   JobTagW-1:0]              retire_serial_q;
+  logic         [RobEntries-1:0]              live_q;
+  logic         [RobEntries-1:0]              returned_q;
+  logic         [RobEntries-1:0][JobTagW-1:0] entry_serial_q;
+  logic         [RobEntries-1:0]              entry_invalid_q;
+  logic                                       head_invalid;
+  logic                                       head_ready;
+  record_t                                    expected_rec;
 
   // Context the scheduler hands over, all drawn from the allocation serial
   function automatic logic [PairIdxW-1:0] pair_of(input logic [JobTagW-1:0] serial);
@@ -160,6 +161,7 @@ module cb_sched_rob_fv
   assign retire = rec_valid && rec_ready_i;
   assign head_invalid = fifo_invalid_q[fifo_head_q];
   assign head_ready = (count_q != '0) && returned_q[fifo_idx_q[fifo_head_q]];
+  assign expected_rec = record_of(retire_serial_q, head_invalid);
 
   // Track allocations and retirements
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -226,29 +228,35 @@ module cb_sched_rob_fv
     init_q <= 1'b0;
   end
 
-  fv_reset_start : assume property (@(posedge clk_i) !init_q || !rst_ni);
+  fv_reset_start :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
 `endif
 
   // Proof properties, one expression each
-  fv_record : assert property (@(posedge clk_i)
-      !rst_ni || !retire || rec == record_of(retire_serial_q, head_invalid));
-  fv_last : assert property (@(posedge clk_i)
-      !rst_ni || !retire || rec_last == last_of(retire_serial_q));
-  fv_no_early : assert property (@(posedge clk_i) !rst_ni || !rec_valid || head_ready);
-  fv_progress : assert property (@(posedge clk_i)
-      !rst_ni || !head_ready || !rec_ready_i || retire);
-  fv_held : assert property (@(posedge clk_i)
+  fv_record :
+  assert property (@(posedge clk_i) !rst_ni || !retire || rec == expected_rec);
+  fv_last :
+  assert property (@(posedge clk_i) !rst_ni || !retire || rec_last == last_of(retire_serial_q));
+  fv_no_early :
+  assert property (@(posedge clk_i) !rst_ni || !rec_valid || head_ready);
+  fv_progress :
+  assert property (@(posedge clk_i) !rst_ni || !head_ready || !rec_ready_i || retire);
+  fv_held :
+  assert property (@(posedge clk_i)
       !rst_ni || !held_q || (rec_valid && rec == held_rec_q && rec_last == held_last_q));
-  fv_free : assert property (@(posedge clk_i)
-      !rst_ni || free == (count_q < CountW'(RobEntries)));
-  fv_alloc_entry : assert property (@(posedge clk_i)
+  fv_free :
+  assert property (@(posedge clk_i) !rst_ni || free == (count_q < CountW'(RobEntries)));
+  fv_alloc_entry :
+  assert property (@(posedge clk_i)
       !rst_ni || !alloc || (32'(alloc_idx) < RobEntries && !live_q[IdxW'(alloc_idx)]));
-  fv_pending : assert property (@(posedge clk_i) !rst_ni || pending == (count_q != '0));
-  fv_waiting : assert property (@(posedge clk_i)
-      !rst_ni || waiting == |(live_q & ~returned_q));
+  fv_pending :
+  assert property (@(posedge clk_i) !rst_ni || pending == (count_q != '0));
+  fv_waiting :
+  assert property (@(posedge clk_i) !rst_ni || waiting == |(live_q & ~returned_q));
 
   // Tie the shadow to the buffer state so that induction closes
-  fv_inv_count : assert property (@(posedge clk_i)
+  fv_inv_count :
+  assert property (@(posedge clk_i)
       !rst_ni || (u_dut.count_q == count_q && alloc_serial_q == retire_serial_q + JobTagW'(count_q)
       && fifo_tail_q == fifo_head_q + IdxW'(count_q)
       && u_dut.alloc_ptr_q == u_dut.head_ptr_q + IdxW'(count_q)));
@@ -257,86 +265,117 @@ module cb_sched_rob_fv
     logic [IdxW-1:0] age;
     logic [IdxW-1:0] position;
     logic [IdxW-1:0] slot;
+    logic [JobTagW-1:0] serial;
+    logic context_ok;
+    logic result_ok;
 
-    // Entry at distance entry from the head, and its place in the shadow FIFO
+    // Find the entry's distance from the head and its place in the shadow FIFO
     assign age = IdxW'(entry) - u_dut.head_ptr_q;
     assign position = fifo_head_q + IdxW'(entry);
     assign slot = u_dut.head_ptr_q + IdxW'(entry);
+    assign serial = entry_serial_q[entry];
 
-    fv_inv_state : assert property (@(posedge clk_i)
+    // Compare the stored context and result with the serial
+    assign context_ok = u_dut.context_q[entry].job_tag == serial &&
+        u_dut.context_q[entry].pair_num == pair_of(
+        serial
+    ) && u_dut.context_q[entry].cand_idx == cand_of(
+        serial
+    ) && u_dut.context_q[entry].size_idx == serial[1:0] &&
+        u_dut.context_q[entry].list_size == list_e'(serial[3:2]) &&
+        u_dut.context_q[entry].a_len == (entry_invalid_q[entry] ? 8'd0 : a_len_of(
+        serial
+    )) && u_dut.context_q[entry].last == last_of(
+        serial
+    );
+    assign result_ok = entry_invalid_q[entry] ? (u_dut.result_q[entry] == u_dut.invalid_result) :
+        (u_dut.result_q[entry] == result_of(
+        serial
+    ));
+
+    fv_inv_state :
+    assert property (@(posedge clk_i)
         !rst_ni || (u_dut.used_q[entry] == live_q[entry] && u_dut.done_q[entry] == returned_q[entry]
         && live_q[entry] == (CountW'(age) < count_q)));
-    fv_inv_order : assert property (@(posedge clk_i)
+
+    fv_inv_order :
+    assert property (@(posedge clk_i)
         !rst_ni || CountW'(entry) >= count_q || (fifo_idx_q[position] == slot
         && entry_serial_q[slot] == retire_serial_q + JobTagW'(entry)
         && entry_invalid_q[slot] == fifo_invalid_q[position]));
-    fv_inv_context : assert property (@(posedge clk_i)
-        !rst_ni || !live_q[entry] || (u_dut.context_q[entry].job_tag == entry_serial_q[entry]
-        && u_dut.context_q[entry].pair_num == pair_of(entry_serial_q[entry])
-        && u_dut.context_q[entry].cand_idx == cand_of(entry_serial_q[entry])
-        && u_dut.context_q[entry].size_idx == entry_serial_q[entry][1:0]
-        && u_dut.context_q[entry].list_size == list_e'(entry_serial_q[entry][3:2])
-        && u_dut.context_q[entry].a_len == (entry_invalid_q[entry] ? 8'd0 : a_len_of(entry_serial_q[entry]))
-        && u_dut.context_q[entry].last == last_of(entry_serial_q[entry])));
-    fv_inv_result : assert property (@(posedge clk_i)
-        !rst_ni || !live_q[entry] || !returned_q[entry] || (entry_invalid_q[entry] ?
-        (u_dut.result_q[entry] == u_dut.invalid_result) :
-        (u_dut.result_q[entry] == result_of(entry_serial_q[entry]))));
-    fv_inv_invalid : assert property (@(posedge clk_i)
+
+    fv_inv_context :
+    assert property (@(posedge clk_i) !rst_ni || !live_q[entry] || context_ok);
+
+    fv_inv_result :
+    assert property (@(posedge clk_i) !rst_ni || !live_q[entry] || !returned_q[entry] || result_ok);
+
+    fv_inv_invalid :
+    assert property (@(posedge clk_i)
         !rst_ni || !live_q[entry] || !entry_invalid_q[entry] || returned_q[entry]);
   end
 
 `ifdef FORMAL
   // Fill the buffer and drain it after results out of order
-  fv_cover_full : cover property (@(posedge clk_i) rst_ni && !free && retire);
-  fv_cover_wrap : cover property (@(posedge clk_i)
-      rst_ni && retire && retire_serial_q == JobTagW'(RobEntries + 1));
+  fv_cover_full :
+  cover property (@(posedge clk_i) rst_ni && !free && retire);
+  fv_cover_wrap :
+  cover property (@(posedge clk_i) rst_ni && retire && retire_serial_q == JobTagW'(RobEntries + 1));
 `endif
 
 `ifndef FORMAL
   // Same rules as sequences
-  sva_record : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid && rec_ready_i |->
-      rec == record_of(retire_serial_q, head_invalid) && rec_last == last_of(retire_serial_q))
+  sva_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid && rec_ready_i |-> rec == expected_rec && rec_last == last_of(
+      retire_serial_q
+  ))
   else $error("record %0d left out of allocation order or with wrong fields", rec.job_tag);
 
-  sva_no_early : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid |-> head_ready)
+  sva_no_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> head_ready)
   else $error("record offered before its result");
 
-  sva_invalid_progress : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  sva_invalid_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc && alloc_invalid_i && count_q == '0 |=> rec_valid)
   else $error("invalid pair in an empty buffer not offered the next cycle");
 
   for (genvar core = 0; core < NumCores; core++) begin : g_progress
-    sva_result_progress : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sva_result_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_valid[core] && count_q != '0 &&
         result_pick_i[core] == fifo_idx_q[fifo_head_q] |=> rec_valid)
     else $error("oldest result from core %0d not offered the next cycle", core);
   end
 
-  sva_progress : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_ready && rec_ready_i |-> retire)
+  sva_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_ready && rec_ready_i |-> retire)
   else $error("complete oldest entry not retired while the consumer is ready");
 
-  sva_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid && !rec_ready_i |=> rec_valid && $stable(rec) && $stable(rec_last))
+  sva_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid && !rec_ready_i |=> rec_valid && $stable(
+      rec
+  ) && $stable(
+      rec_last
+  ))
   else $error("refused record changed or was withdrawn");
 
-  sva_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free == (count_q < CountW'(RobEntries)))
+  sva_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free == (count_q < CountW'(RobEntries)))
   else $error("free flag disagrees with the occupancy");
 
-  sva_alloc_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc |-> !live_q[IdxW'(alloc_idx)])
+  sva_alloc_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !live_q[IdxW'(alloc_idx)])
   else $error("allocation into live entry %0d", alloc_idx);
 
-  sva_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending == (count_q != '0))
+  sva_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending == (count_q != '0))
   else $error("pending flag disagrees with the occupancy");
 
-  sva_waiting : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      waiting == |(live_q & ~returned_q))
+  sva_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting == |(live_q & ~returned_q))
   else $error("waiting flag disagrees with the returned results");
 `endif
 

@@ -98,8 +98,8 @@ module cb_sched_rob_fv_tb;
     end
 
     // Drain with the consumer ready
-    alloc_req = 1'b0;
-    rec_ready = 1'b1;
+    alloc_req  = 1'b0;
+    rec_ready  = 1'b1;
     result_req = '1;
     for (int unsigned cycle = 0; cycle < 4 * RobEntries && u_harness.pending; cycle++) begin
       @(negedge clk);

@@ -56,10 +56,9 @@ module cb_path_sort_fv
   end
 
   // Order candidates by metric, then by 2p + b
-  function automatic logic goes_ahead(input logic [MetricW-1:0] metric_a,
-                                      input logic [CandW-1:0] index_a,
-                                      input logic [MetricW-1:0] metric_b,
-                                      input logic [CandW-1:0] index_b);
+  function automatic logic goes_ahead(
+      input logic [MetricW-1:0] metric_a, input logic [CandW-1:0] index_a,
+      input logic [MetricW-1:0] metric_b, input logic [CandW-1:0] index_b);
     return {metric_a, index_a} < {metric_b, index_b};
   endfunction
 
@@ -76,7 +75,7 @@ module cb_path_sort_fv
   function automatic logic [NumPaths-1:0] expected_keep(input logic [NumCands-1:0] valid,
                                                         input logic [CountW-1:0] list_size);
     logic [NumPaths-1:0] keep;
-    logic [CountW-1:0] count;
+    logic [  CountW-1:0] count;
     count = expected_count(valid, list_size);
     for (int unsigned slot = 0; slot < NumPaths; slot++) begin
       keep[slot] = CountW'(slot) < count;
@@ -85,11 +84,10 @@ module cb_path_sort_fv
   endfunction
 
   // Every kept slot names a valid candidate and carries its metric
-  function automatic logic kept_valid(input logic [NumCands-1:0] valid,
-                                      input logic [NumCands-1:0][MetricW-1:0] metric,
-                                      input logic [NumPaths-1:0] keep,
-                                      input logic [NumPaths-1:0][CandW-1:0] index,
-                                      input logic [NumPaths-1:0][MetricW-1:0] kept_metric);
+  function automatic logic kept_valid(
+      input logic [NumCands-1:0] valid, input logic [NumCands-1:0][MetricW-1:0] metric,
+      input logic [NumPaths-1:0] keep, input logic [NumPaths-1:0][CandW-1:0] index,
+      input logic [NumPaths-1:0][MetricW-1:0] kept_metric);
     logic ok;
     ok = 1'b1;
     for (int unsigned slot = 0; slot < NumPaths; slot++) begin
@@ -130,10 +128,9 @@ module cb_path_sort_fv
   endfunction
 
   // No dropped candidate goes ahead of a kept one
-  function automatic logic best_kept(input logic [NumCands-1:0] valid,
-                                     input logic [NumCands-1:0][MetricW-1:0] metric,
-                                     input logic [NumPaths-1:0] keep,
-                                     input logic [NumPaths-1:0][CandW-1:0] index);
+  function automatic logic best_kept(
+      input logic [NumCands-1:0] valid, input logic [NumCands-1:0][MetricW-1:0] metric,
+      input logic [NumPaths-1:0] keep, input logic [NumPaths-1:0][CandW-1:0] index);
     logic [NumCands-1:0] taken;
     logic ok;
     taken = '0;
@@ -198,71 +195,97 @@ module cb_path_sort_fv
     init_q <= 1'b0;
   end
 
-  fv_reset_start : assume property (@(posedge clk_i) !init_q || !rst_ni);
+  fv_reset_start :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
 `endif
 
   // Take list sizes 1 to NumPaths only
-  fv_list_size : assume property (@(posedge clk_i)
+  fv_list_size :
+  assume property (@(posedge clk_i)
       !in_valid_i || (list_size_i >= CountW'(1) && list_size_i <= CountW'(NumPaths)));
 
   // Proof properties, one expression each
-  fv_latency : assert property (@(posedge clk_i) !rst_ni || out_valid == shadow_valid_q[Latency-1]);
-  fv_count : assert property (@(posedge clk_i)
-      !rst_ni || !out_valid || out_count == expected_count(check_valid, check_list_size));
-  fv_keep : assert property (@(posedge clk_i)
-      !rst_ni || !out_valid || out_keep == expected_keep(check_valid, check_list_size));
-  fv_kept_valid : assert property (@(posedge clk_i)
-      !rst_ni || !out_valid || kept_valid(check_valid, check_metric, out_keep, out_index, out_metric));
-  fv_kept_once : assert property (@(posedge clk_i)
-      !rst_ni || !out_valid || kept_once(out_keep, out_index));
-  fv_kept_ordered : assert property (@(posedge clk_i)
-      !rst_ni || !out_valid || kept_ordered(check_metric, out_keep, out_index));
-  fv_best_kept : assert property (@(posedge clk_i)
-      !rst_ni || !out_valid || best_kept(check_valid, check_metric, out_keep, out_index));
+  fv_latency :
+  assert property (@(posedge clk_i) !rst_ni || out_valid == shadow_valid_q[Latency-1]);
+  fv_count :
+  assert property (@(posedge clk_i) !rst_ni || !out_valid || out_count == expected_count(
+      check_valid, check_list_size
+  ));
+  fv_keep :
+  assert property (@(posedge clk_i) !rst_ni || !out_valid || out_keep == expected_keep(
+      check_valid, check_list_size
+  ));
+  fv_kept_valid :
+  assert property (@(posedge clk_i) !rst_ni || !out_valid || kept_valid(
+      check_valid, check_metric, out_keep, out_index, out_metric
+  ));
+  fv_kept_once :
+  assert property (@(posedge clk_i) !rst_ni || !out_valid || kept_once(out_keep, out_index));
+  fv_kept_ordered :
+  assert property (@(posedge clk_i) !rst_ni || !out_valid || kept_ordered(
+      check_metric, out_keep, out_index
+  ));
+  fv_best_kept :
+  assert property (@(posedge clk_i) !rst_ni || !out_valid || best_kept(
+      check_valid, check_metric, out_keep, out_index
+  ));
 
 `ifdef FORMAL
   // Reach full lists with a tie
-  fv_cover_full_tie : cover property (@(posedge clk_i)
+  fv_cover_full_tie :
+  cover property (@(posedge clk_i)
       rst_ni && out_valid && out_count == CountW'(NumPaths) &&
       out_metric[0] == out_metric[1]);
 `endif
 
 `ifndef FORMAL
   // Same rules over the inputs two cycles back
-  sva_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i |-> ##Latency out_valid)
+  sva_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid)
   else $error("sorter output missing %0d cycles after its input", Latency);
 
-  sva_no_extra : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !in_valid_i |-> ##Latency !out_valid)
+  sva_no_extra :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_valid_i |-> ##Latency !out_valid)
   else $error("sorter output without an input");
 
-  sva_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  sva_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i |-> ##Latency
-      out_count == expected_count($past(cand_valid_i, Latency), $past(list_size_i, Latency)))
+      out_count == expected_count(
+      $past(cand_valid_i, Latency), $past(list_size_i, Latency)
+  ))
   else $error("sorter kept count wrong");
 
-  sva_keep : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  sva_keep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i |-> ##Latency
-      out_keep == expected_keep($past(cand_valid_i, Latency), $past(list_size_i, Latency)))
+      out_keep == expected_keep(
+      $past(cand_valid_i, Latency), $past(list_size_i, Latency)
+  ))
   else $error("sorter keep flags wrong");
 
-  sva_kept_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i |-> ##Latency kept_valid(
-      $past(cand_valid_i, Latency), $past(cand_metric_i, Latency), out_keep, out_index, out_metric))
+  sva_kept_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency kept_valid(
+      $past(cand_valid_i, Latency), $past(cand_metric_i, Latency), out_keep, out_index, out_metric
+  ))
   else $error("sorter kept an invalid candidate or the wrong metric");
 
-  sva_kept_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid |-> kept_once(out_keep, out_index))
+  sva_kept_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> kept_once(
+      out_keep, out_index
+  ))
   else $error("sorter kept a candidate twice");
 
-  sva_kept_ordered : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i |-> ##Latency kept_ordered($past(cand_metric_i, Latency), out_keep, out_index))
+  sva_kept_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency kept_ordered(
+      $past(cand_metric_i, Latency), out_keep, out_index
+  ))
   else $error("sorter slots out of order");
 
-  sva_best_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i |-> ##Latency best_kept(
-      $past(cand_valid_i, Latency), $past(cand_metric_i, Latency), out_keep, out_index))
+  sva_best_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency best_kept(
+      $past(cand_valid_i, Latency), $past(cand_metric_i, Latency), out_keep, out_index
+  ))
   else $error("sorter dropped a better candidate");
 `endif
 

@@ -56,7 +56,7 @@ module cb_path_sort_fv_tb;
     valid_mode = $urandom_range(9);
     for (int unsigned i = 0; i < NumCands; i++) begin
       cand_metric[i] = draw_metric(metric_mode);
-      cand_valid[i] = (valid_mode < 6) ? 1'b1 : (valid_mode < 9) ? 1'($urandom) : 1'b0;
+      cand_valid[i]  = (valid_mode < 6) ? 1'b1 : (valid_mode < 9) ? 1'($urandom) : 1'b0;
     end
   endtask
 

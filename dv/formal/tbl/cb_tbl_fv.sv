@@ -12,58 +12,60 @@ module cb_tbl_fv
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
-    input logic [AxiAddrW-1:10]                    load_addr_i,
-    input logic [SetIdxW-1:0]                      load_set_i,
+    input logic [    AxiAddrW-1:10]                load_addr_i,
+    input logic [      SetIdxW-1:0]                load_set_i,
     input logic                                    load_req_i,
     input logic                                    commit_i,
-    input logic [NumSets-1:0]                      commit_mask_i,
+    input logic [      NumSets-1:0]                commit_mask_i,
     input logic [NumBoundaries-1:0][BoundaryW-1:0] boundary_shadow_i,
     input logic                                    stop_i,
     input logic                                    take_req_i,
-    input logic [NumCores-1:0]                     release_req_i,
-    input logic [NumCores-1:0][SlotW-1:0]          release_pick_i,
+    input logic [     NumCores-1:0]                release_req_i,
+    input logic [     NumCores-1:0][    SlotW-1:0] release_pick_i,
     input logic                                    m_axi_arready_i,
     input logic                                    rvalid_req_i,
-    input logic [AxiDataW-1:0]                     m_axi_rdata_i,
-    input logic [1:0]                              m_axi_rresp_i,
-    input logic [NumCores-1:0]                     rd_req_i,
-    input logic [NumCores-1:0][BankIdxW-1:0]       rd_bank_i,
-    input logic [NumCores-1:0][ImageRowW-1:0]      rd_row_i
+    input logic [     AxiDataW-1:0]                m_axi_rdata_i,
+    input logic [              1:0]                m_axi_rresp_i,
+    input logic [     NumCores-1:0]                rd_req_i,
+    input logic [     NumCores-1:0][ BankIdxW-1:0] rd_bank_i,
+    input logic [     NumCores-1:0][ImageRowW-1:0] rd_row_i
 );
 
   localparam int unsigned BurstBeats = 16;
   localparam int unsigned BeatW = $clog2(BurstBeats);
 
-  logic                                 load_start;
-  logic                                 load_nobank;
-  logic                                 load_busy;
-  logic                                 load_bank_free;
-  tbl_snapshot_t                        snap;
-  logic [NumCores-1:0]                  release_valid;
-  tbl_snapshot_t [NumCores-1:0]         release_snap;
-  logic                                 take;
-  logic                                 m_axi_arvalid;
-  logic                                 m_axi_rvalid;
-  logic                                 m_axi_rready;
-  logic                                 m_axi_rlast;
-  logic [NumBanks-1:0][LoadSerialW-1:0] bank_serial;
+  logic                                             load_start;
+  logic                                             load_nobank;
+  logic                                             load_busy;
+  logic                                             load_bank_free;
+  tbl_snapshot_t                                    snap;
+  logic          [   NumCores-1:0]                  release_valid;
+  tbl_snapshot_t [   NumCores-1:0]                  release_snap;
+  logic                                             take;
+  logic                                             m_axi_arvalid;
+  logic                                             m_axi_rvalid;
+  logic                                             m_axi_rready;
+  logic                                             m_axi_rlast;
+  logic          [   NumBanks-1:0][LoadSerialW-1:0] bank_serial;
 
   // In-flight snapshots
-  logic [MaxInFlight-1:0]               slot_valid_q;
-  tbl_snapshot_t [MaxInFlight-1:0]      slot_snap_q;
-  logic [InFlightW-1:0]                 in_flight;
-  logic [SlotW-1:0]                     take_slot;
+  logic          [MaxInFlight-1:0]                  slot_valid_q;
+  tbl_snapshot_t [MaxInFlight-1:0]                  slot_snap_q;
+  logic          [  InFlightW-1:0]                  in_flight;
+  logic          [      SlotW-1:0]                  take_slot;
 
   // Image read slave
-  logic                                 burst_q;
-  logic [BeatW-1:0]                     beat_q;
+  logic                                             burst_q;
+  logic          [      BeatW-1:0]                  beat_q;
 
   // Bank use seen by the harness
-  logic [NumBanks-1:0][InFlightW-1:0]   expected_refs;
-  logic [NumBanks-1:0]                  referenced;
-  logic [NumBanks-1:0]                  mapped;
-  logic [NumBanks-1:0]                  chosen;
-  logic [NumBanks-1:0][LoadSerialW-1:0] serial_q;
+  logic          [   NumBanks-1:0][  InFlightW-1:0] expected_refs;
+  logic          [   NumBanks-1:0]                  referenced;
+  logic          [   NumBanks-1:0]                  mapped;
+  logic          [   NumBanks-1:0]                  chosen;
+  logic          [   NumBanks-1:0][LoadSerialW-1:0] serial_q;
+  logic          [   BankIdxW-1:0]                  load_bank;
+  logic          [   BankIdxW-1:0]                  write_bank;
 
   function automatic logic maps_bank(input tbl_snapshot_t value, input int unsigned bank);
     logic hit;
@@ -217,6 +219,10 @@ module cb_tbl_fv
     end
   end
 
+  // Follow the bank being loaded and the bank the store writes
+  assign load_bank  = u_dut.load_bank_q;
+  assign write_bank = u_dut.ram_addr[BankIdxW+ImageRowW-1:ImageRowW];
+
   // Remember bank serials to see which bank a load takes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,72 +240,94 @@ module cb_tbl_fv
     init_q <= 1'b0;
   end
 
-  fv_reset_start : assume property (@(posedge clk_i) !init_q || !rst_ni);
+  fv_reset_start :
+  assume property (@(posedge clk_i) !init_q || !rst_ni);
 `endif
 
   // Proof properties, one expression each
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    fv_ref_count : assert property (@(posedge clk_i)
-        !rst_ni || u_dut.ref_count_q[bank] == 6'(expected_refs[bank]));
-    fv_chosen_free : assert property (@(posedge clk_i)
+    fv_ref_count :
+    assert property (@(posedge clk_i)
+        !rst_ni || 32'(u_dut.ref_count_q[bank]) == 32'(expected_refs[bank]));
+    fv_chosen_free :
+    assert property (@(posedge clk_i)
         !rst_ni || !chosen[bank] || (!referenced[bank] && !mapped[bank]));
   end
 
-  fv_load_bank : assert property (@(posedge clk_i)
-      !rst_ni || !load_busy || (32'(u_dut.load_bank_q) < NumBanks && !referenced[u_dut.load_bank_q] && !mapped[u_dut.load_bank_q]));
-  fv_store_write : assert property (@(posedge clk_i)
-      !rst_ni || !u_dut.ram_we || (!referenced[u_dut.ram_addr[BankIdxW+ImageRowW-1:ImageRowW]]
-      && !mapped[u_dut.ram_addr[BankIdxW+ImageRowW-1:ImageRowW]]));
+  fv_load_bank :
+  assert property (@(posedge clk_i)
+      !rst_ni || !load_busy ||
+      (32'(load_bank) < NumBanks && !referenced[load_bank] && !mapped[load_bank]));
+  fv_store_write :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_dut.ram_we || (!referenced[write_bank] && !mapped[write_bank]));
 
   // Keep banks apart so that induction closes
-  fv_inv_map : assert property (@(posedge clk_i)
-      !rst_ni || banks_distinct(snap.set_valid, snap.set_bank));
-  fv_inv_staged : assert property (@(posedge clk_i)
-      !rst_ni || banks_distinct(u_dut.staged_valid_q, u_dut.staged_bank_q));
+  fv_inv_map :
+  assert property (@(posedge clk_i) !rst_ni || banks_distinct(snap.set_valid, snap.set_bank));
+  fv_inv_staged :
+  assert property (@(posedge clk_i) !rst_ni || banks_distinct(
+      u_dut.staged_valid_q, u_dut.staged_bank_q
+  ));
   for (genvar set = 0; set < NumSets; set++) begin : g_set
-    fv_inv_staged_apart : assert property (@(posedge clk_i)
+    fv_inv_staged_apart :
+    assert property (@(posedge clk_i)
         !rst_ni || !u_dut.staged_valid_q[set] || (!mapped[u_dut.staged_bank_q[set]]
         && !referenced[u_dut.staged_bank_q[set]]
-        && !(load_busy && u_dut.load_bank_q == u_dut.staged_bank_q[set])));
+        && !(load_busy && load_bank == u_dut.staged_bank_q[set])));
   end
   for (genvar slot = 0; slot < MaxInFlight; slot++) begin : g_slot
-    fv_inv_slot : assert property (@(posedge clk_i)
-        !rst_ni || !slot_valid_q[slot] ||
-        banks_distinct(slot_snap_q[slot].set_valid, slot_snap_q[slot].set_bank));
+    fv_inv_slot :
+    assert property (@(posedge clk_i) !rst_ni || !slot_valid_q[slot] || banks_distinct(
+        slot_snap_q[slot].set_valid, slot_snap_q[slot].set_bank
+    ));
   end
 
 `ifdef FORMAL
   // Reach a load start with every slot held, and two releases with a take
-  fv_cover_load_full : cover property (@(posedge clk_i)
-      rst_ni && load_start && in_flight == InFlightW'(MaxInFlight));
-  fv_cover_release_take : cover property (@(posedge clk_i) rst_ni && &release_valid && take);
+  fv_cover_load_full :
+  cover property (@(posedge clk_i) rst_ni && load_start && in_flight == InFlightW'(MaxInFlight));
+  fv_cover_release_take :
+  cover property (@(posedge clk_i) rst_ni && &release_valid && take);
 `endif
 
 `ifndef FORMAL
   // Same rules as sequences
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_sva
-    sva_ref_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_dut.ref_count_q[bank] == 6'(expected_refs[bank]))
-    else $error("bank %0d count %0d, %0d in-flight snapshots map it", bank,
-                u_dut.ref_count_q[bank], expected_refs[bank]);
+    sva_ref_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(u_dut.ref_count_q[bank]) == 32'(expected_refs[bank]))
+    else
+      $error(
+          "bank %0d count %0d, %0d in-flight snapshots map it",
+          bank,
+          u_dut.ref_count_q[bank],
+          expected_refs[bank]
+      );
 
-    sva_chosen_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        bank_serial[bank] != $past(bank_serial[bank]) && $past(rst_ni) |->
-        !referenced[bank] && !mapped[bank])
+    sva_chosen_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_serial[bank] != $past(
+        bank_serial[bank]
+    ) && $past(
+        rst_ni
+    ) |-> !referenced[bank] && !mapped[bank])
     else $error("load took bank %0d, which is mapped or held", bank);
   end
 
-  sva_load_bank : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_busy |-> 32'(u_dut.load_bank_q) < NumBanks && !referenced[u_dut.load_bank_q] && !mapped[u_dut.load_bank_q])
-  else $error("bank %0d loaded while mapped or held", u_dut.load_bank_q);
+  sva_load_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_busy |-> 32'(load_bank) < NumBanks && !referenced[load_bank] && !mapped[load_bank])
+  else $error("bank %0d loaded while mapped or held", load_bank);
 
-  sva_store_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.ram_we |-> !referenced[u_dut.ram_addr[BankIdxW+ImageRowW-1:ImageRowW]]
-      && !mapped[u_dut.ram_addr[BankIdxW+ImageRowW-1:ImageRowW]])
+  sva_store_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.ram_we |-> !referenced[write_bank] && !mapped[write_bank])
   else $error("store write into a mapped or held bank");
 
-  sva_map_distinct : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_i |=> banks_distinct(snap.set_valid, snap.set_bank))
+  sva_map_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |=> banks_distinct(
+      snap.set_valid, snap.set_bank
+  ))
   else $error("commit mapped two sets to one bank");
 `endif
 

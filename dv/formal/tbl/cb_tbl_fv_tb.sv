@@ -147,8 +147,8 @@ module cb_tbl_fv_tb;
     new_image();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    $display("cb_tbl_fv_tb: %0d cores, %0d snapshots in flight, %0d cycles", NumCores,
-             MaxInFlight, Cycles);
+    $display("cb_tbl_fv_tb: %0d cores, %0d snapshots in flight, %0d cycles", NumCores, MaxInFlight,
+             Cycles);
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
@@ -160,8 +160,8 @@ module cb_tbl_fv_tb;
       end
 
       // Load a few sets again and again, and commit seldom in every other phase to run out of banks
-      load_req = $urandom_range(99) < 5;
-      load_set = SetIdxW'($urandom_range(1) ? $urandom_range(3) : $urandom_range(NumSets - 1));
+      load_req  = $urandom_range(99) < 5;
+      load_set  = SetIdxW'($urandom_range(1) ? $urandom_range(3) : $urandom_range(NumSets - 1));
       load_addr = (AxiAddrW - 10)'($urandom);
       if (u_harness.load_start) new_image();
       commit = $urandom_range(999) < (((cycle / 5000) % 2 == 0) ? 15 : 1);
@@ -174,7 +174,7 @@ module cb_tbl_fv_tb;
       // Dispatch and finish decodes
       take_req = $urandom_range(99) < 10;
       for (int unsigned core = 0; core < NumCores; core++) begin
-        release_req[core]  = $urandom_range(99) < 6;
+        release_req[core] = $urandom_range(99) < 6;
         release_pick[core] = SlotW'($urandom_range(MaxInFlight - 1));
         rd_req[core] = $urandom_range(99) < 30;
         rd_bank[core] = BankIdxW'($urandom_range(NumBanks - 1));
@@ -193,7 +193,8 @@ module cb_tbl_fv_tb;
     end
 
     @(negedge clk);
-    $display("cb_tbl_fv_tb: %0d loads, %0d staged, %0d refused for no bank", loads, staged, refused);
+    $display("cb_tbl_fv_tb: %0d loads, %0d staged, %0d refused for no bank", loads, staged,
+             refused);
     $display("cb_tbl_fv_tb: %0d snapshots taken, %0d released, %0d commits over a held bank",
              takes, releases, held_commits);
     $display("cb_tbl_fv_tb: at most %0d snapshots held one bank", max_refs);
