@@ -420,6 +420,11 @@ module cb_tbl
   assign rd_rvalid_o = rvalid_s2_q;
   assign rd_rdata_o = rdata_q;
 
+  // Reference counts stay in range; a core holds at most three snapshots
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_ref_check
+    `CB_ASSERT(ref_count_no_wrap, ref_count_q[bank] != '1)
+  end
+
   // Loader and store rules
   `CB_ASSERT(one_grant, $onehot0(rd_gnt_o))
   `CB_ASSERT(grant_requested, (rd_gnt_o & ~rd_req_i) == '0)
