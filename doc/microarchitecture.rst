@@ -172,7 +172,7 @@ Index memory and lazy copy
    ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
 
 Sequencer
-   ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the penalty sums of ``cb_path_pen`` and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
+   ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the two half-lane penalty sums of ``cb_path_pen``, added beside the base metric, and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
 
 Sorter
    ``cb_path_sort`` keeps the L best of 16 candidates. The candidate sums are added in front of its first register. Stage 1 compares every pair of candidates, with ties going to the lower index (the order of 2p + b). Stage 2 counts each candidate's rank and places rank s into slot s. The kept list appears two cycles after the candidates. An assertion checks every output against the candidates it came from.
@@ -196,86 +196,7 @@ The block has one clock and no gated clocks. The clock-gate wrapper ``cb_clock_g
 Timing and area
 ---------------
 
-The figures below come from ``make synth TOP=<unit> SYNTH_BUILD=default`` for each unit at its default parameters (one core, 64 units, 4 reorder entries), and from ``make synth TOP=cb_top SYNTH_BUILD=small`` and ``SYNTH_BUILD=large`` for the two builds. Synthesis uses the slow-corner ASAP7 libraries, the 2,604 ps clock of ``syn/cb.sdc`` and 20 % of the period as input and output delay on every port of the synthesized top. Area is cell area in µm², macros included. Synthesis does not time hold, and no layout has been run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - top
-     - cells
-     - registers
-     - area (µm²)
-     - worst setup slack (ps)
-   * - ``cb_csr``
-     - 2,007
-     - 457
-     - 319
-     - 1,195
-   * - ``cb_llr_in``
-     - 2,042
-     - 613
-     - 5,825
-     - 786
-   * - ``cb_sched``
-     - 17,545
-     - 3,930
-     - 3,962
-     - 294
-   * - ``cb_tbl``
-     - 8,021
-     - 1,181
-     - 8,056
-     - -23
-   * - ``cb_out``
-     - 8,326
-     - 2,236
-     - 1,227
-     - 267
-   * - ``cb_rrec``
-     - 32,285
-     - 6,641
-     - 4,472
-     - 643
-   * - ``cb_quant``
-     - 7,893
-     - 809
-     - 1,086
-     - 805
-   * - ``cb_plan``
-     - 62,766
-     - 12,897
-     - 9,487
-     - 49
-   * - ``cb_pe``
-     - 274,236
-     - 34,500
-     - 37,186
-     - -169
-   * - ``cb_path``
-     - 163,940
-     - 10,402
-     - 20,792
-     - -58
-   * - ``cb_core``
-     - 551,024
-     - 66,290
-     - 75,556
-     - -2,014
-   * - ``cb_top``, small build
-     - 587,768
-     - 74,460
-     - 95,298
-     - -565
-   * - ``cb_top``, large build
-     - 2,248,276
-     - 274,318
-     - 328,277
-     - -1,473
-
-Neither build meets the clock. The worst paths of both run inside the path unit, from the registered metric table (``metric_tbl``) and the PE results through the penalty lookups and 32-term sums of ``cb_path_pen`` to the candidate registers of the sequencer (``cand_delta_q``). When the clock is out of reach, synthesis stops trading area for speed on the other paths, so the slacks of ``cb_core`` and of the two builds differ by more than their logic does. Two more paths miss the clock at unit level.
-
-* In ``cb_tbl``, the CRC-32 of a whole 128-bit beat is computed in one cycle, from ``crc_q`` and the registered beat back to ``crc_q``.
-* In ``cb_pe``, the path runs from ``op_level_i`` through the level decode, the index-memory read and the LUT lookup to the lane results and the index memory. Inside the core it starts at a register of the path unit.
+The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of the small build, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage, which brought ``cb_core`` and the small build within the clock on the synthesis tool's layout estimate. The plain synthesis report of both is still a few hundred picoseconds negative, and no layout has been run.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
