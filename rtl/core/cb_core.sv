@@ -134,9 +134,18 @@ module cb_core
   logic          [          MaxA-1:0]                               path_payload;
   logic          [       CyclesW-1:0]                               path_cycles;
   logic                                                             path_busy;
+  logic                                                             up_q;
 
-  // Take a pair when the front end is free
-  assign pair_ready_o = !fe_busy_q;
+  // Take a pair when the front end is free, never while in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  assign pair_ready_o = up_q && !fe_busy_q;
   assign pair_accept  = pair_valid_i && pair_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -373,7 +373,7 @@ module cb_plan_tb;
         "cb_plan_tb: %0d plans checked, %0d fresh builds, %0d reused, longest build %0d cycles",
         checked, fresh_builds, reused, worst_cycles);
     if (errors != 0) $fatal(1, "cb_plan_tb: %0d errors", errors);
-    $display("cb_plan_tb: 1 passed, 0 failed");
+    $display("cb_plan_tb: checks done with 0 errors; design assertions report on their own");
     $finish;
   end
 
