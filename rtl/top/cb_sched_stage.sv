@@ -37,6 +37,8 @@ module cb_sched_stage
   localparam int unsigned Groups = 16;
   localparam int unsigned GroupSize = MaxCands / Groups;
   localparam int unsigned GroupSumW = $clog2(GroupSize * NumSizes + 1);
+  localparam int unsigned CandPairsW = $clog2(NumSizes + 1);
+  localparam int unsigned TreeInputs = 16;
   localparam int unsigned TotalW = $clog2(MaxCands * NumSizes + 1);
   localparam logic [8:0] WordHdr0 = 9'd0;
   localparam logic [8:0] WordHdr1 = 9'd1;
@@ -57,7 +59,10 @@ module cb_sched_stage
   size_entry_t [NumSizes-1:0] sizes_q;
   logic [MaxRntis-1:0][RntiW-1:0] rntis_q;
   logic [MaxCands-1:0] written_q;
-  logic [MaxCands-1:0][NumSizes-1:0] mask_q;
+  logic [MaxCands-1:0][CandPairsW-1:0] cand_pairs_q;
+  logic [Groups-1:0] group_full_q;
+  logic [Groups-1:0] group_partial_q;
+  logic [GroupSize-1:0] member_active_q;
   logic is_cand;
 
   // Check pipeline
@@ -73,6 +78,19 @@ module cb_sched_stage
   logic [7:0] pairs_m1_q;
   logic accept;
 
+  // Add sixteen counts as a balanced tree. Written as a running sum, the adds
+  // were built as one long carry chain.
+  function automatic logic [TotalW-1:0] tree_sum(input logic [TreeInputs-1:0][TotalW-1:0] values);
+    logic [TreeInputs-1:0][TotalW-1:0] partial;
+    partial = values;
+    for (int unsigned width = TreeInputs / 2; width >= 1; width = width / 2) begin
+      for (int unsigned index = 0; index < width; index++) begin
+        partial[index] = partial[2*index] + partial[2*index+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
   // Decode staging writes
   assign is_cand = stage_word_i[8];
 
@@ -87,6 +105,9 @@ module cb_sched_stage
       forced_set_q <= '0;
       sizes_q <= '0;
       rntis_q <= '0;
+      group_full_q <= '0;
+      group_partial_q <= '0;
+      member_active_q <= '0;
     end else if (stage_we_i && !is_cand) begin
       if (stage_word_i == WordHdr0) begin
         job_tag_q <= stage_wdata_i[15:0];
@@ -98,6 +119,13 @@ module cb_sched_stage
         rnti_count_q <= stage_wdata_i[19:16];
         force_q <= stage_wdata_i[24];
         forced_set_q <= stage_wdata_i[31:28];
+        for (int unsigned group = 0; group < Groups; group++) begin
+          group_full_q[group] <= stage_wdata_i[8:4] > 5'(group);
+          group_partial_q[group] <= stage_wdata_i[8:4] == 5'(group);
+        end
+        for (int unsigned member = 0; member < GroupSize; member++) begin
+          member_active_q[member] <= stage_wdata_i[3:0] > 4'(member);
+        end
       end
       for (int unsigned size = 0; size < NumSizes; size++) begin
         if (stage_word_i == WordSize + 9'(size)) begin
@@ -114,19 +142,19 @@ module cb_sched_stage
     end
   end
 
-  // Mirror the written flag and size mask of every candidate. Every doorbell
+  // Mirror the written flag and pair count of every candidate. Every doorbell
   // clears the flags once its check has read them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q <= '0;
-      mask_q <= '0;
+      cand_pairs_q <= '0;
     end else begin
       if (done_q) begin
         written_q <= '0;
       end
       if (stage_we_i && is_cand) begin
         written_q[stage_word_i[7:0]] <= 1'b1;
-        mask_q[stage_word_i[7:0]] <= stage_wdata_i[19:16];
+        cand_pairs_q[stage_word_i[7:0]] <= CandPairsW'($countones(stage_wdata_i[19:16]));
       end
     end
   end
@@ -137,7 +165,8 @@ module cb_sched_stage
   assign cand_o.level = stage_wdata_i[12:8];
   assign cand_o.first_unit = stage_wdata_i[7:0];
 
-  // Count pairs per group of candidates
+  // Count pairs per group of candidates. The candidate count is decoded when
+  // JOB_HDR1 is written, so the check does not fan it out to every candidate.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check1_q <= 1'b0;
@@ -147,19 +176,19 @@ module cb_sched_stage
       check1_q <= doorbell_i;
       if (doorbell_i) begin
         for (int unsigned group = 0; group < Groups; group++) begin
-          logic [GroupSumW-1:0] sum;
+          logic [GroupSize-1:0][TotalW-1:0] counts;
           logic all_written;
-          sum = '0;
           all_written = 1'b1;
           for (int unsigned member = 0; member < GroupSize; member++) begin
             int unsigned cand;
             cand = group * GroupSize + member;
-            if ((CandIdxW + 1)'(cand) < cand_count_q) begin
-              sum = sum + GroupSumW'($countones(mask_q[cand]));
+            counts[member] = '0;
+            if (group_full_q[group] || (group_partial_q[group] && member_active_q[member])) begin
+              counts[member] = TotalW'(cand_pairs_q[cand]);
               all_written = all_written && written_q[cand];
             end
           end
-          group_sum_q[group] <= sum;
+          group_sum_q[group] <= GroupSumW'(tree_sum(counts));
           group_written_q[group] <= all_written;
         end
       end
@@ -175,12 +204,11 @@ module cb_sched_stage
     end else begin
       check2_q <= check1_q;
       if (check1_q) begin
-        logic [TotalW-1:0] total;
-        total = '0;
+        logic [Groups-1:0][TotalW-1:0] sums;
         for (int unsigned group = 0; group < Groups; group++) begin
-          total = total + TotalW'(group_sum_q[group]);
+          sums[group] = TotalW'(group_sum_q[group]);
         end
-        total_q <= total;
+        total_q <= tree_sum(sums);
         all_written_q <= &group_written_q;
       end
     end
@@ -229,6 +257,8 @@ module cb_sched_stage
   assign doorbell_done_o = done_q;
   assign doorbell_result_o = result_q;
   assign doorbell_pairs_m1_o = pairs_m1_q;
+
+  `CB_ASSERT_INIT(TreeFitsGroups, Groups == TreeInputs && GroupSize == TreeInputs)
 
   // Staging is quiet while a doorbell is checked
   `CB_ASSERT(NoStagingDuringCheck, (check1_q || check2_q) |-> !stage_we_i)
