@@ -90,6 +90,9 @@ module cb_tbl
   logic [31:0]                             crc_q;
   logic [AxiDataW-1:0]                     beat_q;
   logic                                    beat_valid_q;
+  logic [31:0]                             crc_term_q;
+  logic                                    crc_term_valid_q;
+  logic                                    crc_busy;
   logic [31:0]                             stored_crc_q;
   logic                                    status_ok_q;
   logic                                    status_read_err_q;
@@ -128,6 +131,39 @@ module cb_tbl
     end
     return crc;
   endfunction
+
+  // Tabulate which data bits feed each CRC bit over one beat
+  function automatic logic [31:0][AxiDataW-1:0] crc_data_rows();
+    logic [31:0][AxiDataW-1:0] rows;
+    rows = '0;
+    for (int unsigned bit_idx = 0; bit_idx < AxiDataW; bit_idx++) begin
+      logic [31:0] column;
+      column = crc32_beat('0, AxiDataW'(1) << bit_idx);
+      for (int unsigned crc_bit = 0; crc_bit < 32; crc_bit++) begin
+        rows[crc_bit][bit_idx] = column[crc_bit];
+      end
+    end
+    return rows;
+  endfunction
+
+  // Tabulate which bits of the running CRC feed each CRC bit over one beat
+  function automatic logic [31:0][31:0] crc_shift_rows();
+    logic [31:0][31:0] rows;
+    rows = '0;
+    for (int unsigned bit_idx = 0; bit_idx < 32; bit_idx++) begin
+      logic [31:0] column;
+      column = crc32_beat(32'(1) << bit_idx, '0);
+      for (int unsigned crc_bit = 0; crc_bit < 32; crc_bit++) begin
+        rows[crc_bit][bit_idx] = column[crc_bit];
+      end
+    end
+    return rows;
+  endfunction
+
+  // Write the CRC as one parity per bit, because the unrolled shift register
+  // was built as a chain of 40 gates that did not meet the clock
+  localparam logic [31:0][AxiDataW-1:0] CrcDataRows = crc_data_rows();
+  localparam logic [31:0][31:0] CrcShiftRows = crc_shift_rows();
 
   // Find which banks are in use
   always_comb begin
@@ -248,7 +284,9 @@ module cb_tbl
           end
         end
         LOAD_CHECK: begin
-          load_state_q <= LOAD_IDLE;
+          if (!crc_busy) begin
+            load_state_q <= LOAD_IDLE;
+          end
         end
         default: begin
           load_state_q <= LOAD_IDLE;
@@ -298,7 +336,7 @@ module cb_tbl
       end
 
       // A load finishing in the commit cycle stages after the commit
-      if (load_state_q == LOAD_CHECK) begin
+      if ((load_state_q == LOAD_CHECK) && !crc_busy) begin
         if (load_error_q) begin
           status_read_err_q <= 1'b1;
           evt_read_err_o <= 1'b1;
@@ -315,11 +353,17 @@ module cb_tbl
     end
   end
 
-  // Fold each data beat into the CRC one cycle after it arrives, because the
-  // CRC of a whole beat takes most of a cycle
+  // Fold each data beat into the CRC in two steps. The CRC is linear, so the
+  // term of the beat alone is registered first and the loop only shifts the
+  // running CRC over 128 bits. The check waits for the last term.
   always_ff @(posedge clk_i) begin
     if (dma_write) begin
       beat_q <= m_axi_rdata_i;
+    end
+    if (beat_valid_q) begin
+      for (int unsigned crc_bit = 0; crc_bit < 32; crc_bit++) begin
+        crc_term_q[crc_bit] <= ^(beat_q & CrcDataRows[crc_bit]);
+      end
     end
   end
 
@@ -327,15 +371,21 @@ module cb_tbl
     if (!rst_ni) begin
       crc_q <= '1;
       beat_valid_q <= 1'b0;
+      crc_term_valid_q <= 1'b0;
     end else begin
       beat_valid_q <= dma_write && (load_beat_q < ImageRowW'(ImageBeats - 1));
+      crc_term_valid_q <= beat_valid_q;
       if ((load_state_q == LOAD_IDLE) && load_start_i && |bank_free) begin
         crc_q <= '1;
-      end else if (beat_valid_q) begin
-        crc_q <= crc32_beat(crc_q, beat_q);
+      end else if (crc_term_valid_q) begin
+        for (int unsigned crc_bit = 0; crc_bit < 32; crc_bit++) begin
+          crc_q[crc_bit] <= ^(crc_q & CrcShiftRows[crc_bit]) ^ crc_term_q[crc_bit];
+        end
       end
     end
   end
+
+  assign crc_busy = beat_valid_q || crc_term_valid_q;
 
   always_comb begin
     status_o = '0;
@@ -431,6 +481,6 @@ module cb_tbl
   `CB_ASSERT(start_needs_bank, load_start_i |-> load_bank_free_o && !load_busy_o)
   `CB_ASSERT(arvalid_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(m_axi_araddr_o))
   `CB_ASSERT(rvalid_in_burst, m_axi_rvalid_i |-> load_state_q == LOAD_DATA)
-  `CB_ASSERT(crc_done_at_check, load_state_q == LOAD_CHECK |-> !beat_valid_q || load_error_q)
+  `CB_ASSERT(crc_idle_at_start, load_start_i |-> !crc_busy)
 
 endmodule
