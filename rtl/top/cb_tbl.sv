@@ -5,51 +5,51 @@
 module cb_tbl
   import cb_pkg::*;
 #(
-  parameter int unsigned NumCores = 1
+    parameter int unsigned NumCores = 1
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  // control from the register block
-  input  logic [AxiAddrW-1:10]                    load_addr_i,
-  input  logic [SetIdxW-1:0]                      load_set_i,
-  input  logic                                    load_start_i,
-  input  logic                                    load_nobank_i,
-  output logic                                    load_busy_o,
-  output logic                                    load_bank_free_o,
-  output logic [31:0]                             status_o,
-  input  logic                                    commit_i,
-  input  logic [NumSets-1:0]                      commit_mask_i,
-  input  logic [NumBoundaries-1:0][BoundaryW-1:0] boundary_shadow_i,
-  output tbl_snapshot_t                           snap_o,
-  output logic                                    evt_loaded_o,
-  output logic                                    evt_read_err_o,
-  output logic                                    evt_crc_err_o,
-  input  logic                                    stop_i,
-  output logic                                    dma_active_o,
-  // reference counts
-  input  logic                                    snap_take_i,
-  input  logic [NumCores-1:0]                     release_valid_i,
-  input  tbl_snapshot_t [NumCores-1:0]            release_snap_i,
-  // image reads
-  output logic                                    m_axi_arvalid_o,
-  input  logic                                    m_axi_arready_i,
-  output logic [AxiAddrW-1:0]                     m_axi_araddr_o,
-  output logic [7:0]                              m_axi_arlen_o,
-  output logic [2:0]                              m_axi_arsize_o,
-  output logic [1:0]                              m_axi_arburst_o,
-  input  logic                                    m_axi_rvalid_i,
-  output logic                                    m_axi_rready_o,
-  input  logic [AxiDataW-1:0]                     m_axi_rdata_i,
-  input  logic [1:0]                              m_axi_rresp_i,
-  input  logic                                    m_axi_rlast_i,
-  // core read ports
-  input  logic [NumCores-1:0]                     rd_req_i,
-  output logic [NumCores-1:0]                     rd_gnt_o,
-  input  logic [NumCores-1:0][BankIdxW-1:0]       rd_bank_i,
-  input  logic [NumCores-1:0][ImageRowW-1:0]      rd_row_i,
-  output logic [NumCores-1:0]                     rd_rvalid_o,
-  output logic [AxiDataW-1:0]                     rd_rdata_o,
-  output logic [NumBanks-1:0][LoadSerialW-1:0]    bank_serial_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // control from the register block
+    input  logic          [    AxiAddrW-1:10]                  load_addr_i,
+    input  logic          [      SetIdxW-1:0]                  load_set_i,
+    input  logic                                               load_start_i,
+    input  logic                                               load_nobank_i,
+    output logic                                               load_busy_o,
+    output logic                                               load_bank_free_o,
+    output logic          [             31:0]                  status_o,
+    input  logic                                               commit_i,
+    input  logic          [      NumSets-1:0]                  commit_mask_i,
+    input  logic          [NumBoundaries-1:0][  BoundaryW-1:0] boundary_shadow_i,
+    output tbl_snapshot_t                                      snap_o,
+    output logic                                               evt_loaded_o,
+    output logic                                               evt_read_err_o,
+    output logic                                               evt_crc_err_o,
+    input  logic                                               stop_i,
+    output logic                                               dma_active_o,
+    // reference counts
+    input  logic                                               snap_take_i,
+    input  logic          [     NumCores-1:0]                  release_valid_i,
+    input  tbl_snapshot_t [     NumCores-1:0]                  release_snap_i,
+    // image reads
+    output logic                                               m_axi_arvalid_o,
+    input  logic                                               m_axi_arready_i,
+    output logic          [     AxiAddrW-1:0]                  m_axi_araddr_o,
+    output logic          [              7:0]                  m_axi_arlen_o,
+    output logic          [              2:0]                  m_axi_arsize_o,
+    output logic          [              1:0]                  m_axi_arburst_o,
+    input  logic                                               m_axi_rvalid_i,
+    output logic                                               m_axi_rready_o,
+    input  logic          [     AxiDataW-1:0]                  m_axi_rdata_i,
+    input  logic          [              1:0]                  m_axi_rresp_i,
+    input  logic                                               m_axi_rlast_i,
+    // core read ports
+    input  logic          [     NumCores-1:0]                  rd_req_i,
+    output logic          [     NumCores-1:0]                  rd_gnt_o,
+    input  logic          [     NumCores-1:0][   BankIdxW-1:0] rd_bank_i,
+    input  logic          [     NumCores-1:0][  ImageRowW-1:0] rd_row_i,
+    output logic          [     NumCores-1:0]                  rd_rvalid_o,
+    output logic          [     AxiDataW-1:0]                  rd_rdata_o,
+    output logic          [     NumBanks-1:0][LoadSerialW-1:0] bank_serial_o
 );
 
   localparam int unsigned StoreRows = NumBanks * ImageBeats;
@@ -69,53 +69,53 @@ module cb_tbl
   } load_state_e;
 
   // Set map and staging
-  logic [GenerationW-1:0]                  generation_q;
-  logic [NumSets-1:0]                      set_valid_q;
-  logic [NumSets-1:0][BankIdxW-1:0]        set_bank_q;
-  logic [NumBoundaries-1:0][BoundaryW-1:0] boundary_q;
-  logic [NumSets-1:0]                      staged_valid_q;
-  logic [NumSets-1:0][BankIdxW-1:0]        staged_bank_q;
-  logic [NumBanks-1:0][RefW-1:0]           ref_count_q;
-  logic [NumBanks-1:0][LoadSerialW-1:0]    serial_q;
+  logic        [  GenerationW-1:0]                  generation_q;
+  logic        [      NumSets-1:0]                  set_valid_q;
+  logic        [      NumSets-1:0][   BankIdxW-1:0] set_bank_q;
+  logic        [NumBoundaries-1:0][  BoundaryW-1:0] boundary_q;
+  logic        [      NumSets-1:0]                  staged_valid_q;
+  logic        [      NumSets-1:0][   BankIdxW-1:0] staged_bank_q;
+  logic        [     NumBanks-1:0][       RefW-1:0] ref_count_q;
+  logic        [     NumBanks-1:0][LoadSerialW-1:0] serial_q;
 
   // Loader
-  load_state_e                             load_state_q;
-  logic [BankIdxW-1:0]                     load_bank_q;
-  logic [SetIdxW-1:0]                      load_set_q;
-  logic [AxiAddrW-1:0]                     load_addr_q;
-  logic [ImageRowW-1:0]                    load_beat_q;
-  logic [1:0]                              load_burst_q;
-  logic                                    load_error_q;
-  logic                                    ar_pending_q;
-  logic [31:0]                             crc_q;
-  logic [AxiDataW-1:0]                     beat_q;
-  logic                                    beat_valid_q;
-  logic [31:0]                             crc_term_q;
-  logic                                    crc_term_valid_q;
-  logic                                    crc_busy;
-  logic [31:0]                             stored_crc_q;
-  logic                                    status_ok_q;
-  logic                                    status_read_err_q;
-  logic                                    status_crc_err_q;
-  logic                                    status_nobank_q;
+  load_state_e                                      load_state_q;
+  logic        [     BankIdxW-1:0]                  load_bank_q;
+  logic        [      SetIdxW-1:0]                  load_set_q;
+  logic        [     AxiAddrW-1:0]                  load_addr_q;
+  logic        [    ImageRowW-1:0]                  load_beat_q;
+  logic        [              1:0]                  load_burst_q;
+  logic                                             load_error_q;
+  logic                                             ar_pending_q;
+  logic        [             31:0]                  crc_q;
+  logic        [     AxiDataW-1:0]                  beat_q;
+  logic                                             beat_valid_q;
+  logic        [             31:0]                  crc_term_q;
+  logic                                             crc_term_valid_q;
+  logic                                             crc_busy;
+  logic        [             31:0]                  stored_crc_q;
+  logic                                             status_ok_q;
+  logic                                             status_read_err_q;
+  logic                                             status_crc_err_q;
+  logic                                             status_nobank_q;
 
   // Bank occupancy
-  logic [NumBanks-1:0]                     bank_mapped;
-  logic [NumBanks-1:0]                     bank_staged;
-  logic [NumBanks-1:0]                     bank_free;
-  logic [BankIdxW-1:0]                     free_bank;
+  logic        [     NumBanks-1:0]                  bank_mapped;
+  logic        [     NumBanks-1:0]                  bank_staged;
+  logic        [     NumBanks-1:0]                  bank_free;
+  logic        [     BankIdxW-1:0]                  free_bank;
 
   // Store port
-  logic                                    ram_req;
-  logic                                    ram_we;
-  logic [StoreAddrW-1:0]                   ram_addr;
-  logic [AxiDataW-1:0]                     ram_rdata;
-  logic                                    dma_write;
-  logic [NumCores-1:0]                     grant;
-  logic [CoreIdxW-1:0]                     rr_next_q;
-  logic [NumCores-1:0]                     rvalid_s1_q;
-  logic [NumCores-1:0]                     rvalid_s2_q;
-  logic [AxiDataW-1:0]                     rdata_q;
+  logic                                             ram_req;
+  logic                                             ram_we;
+  logic        [   StoreAddrW-1:0]                  ram_addr;
+  logic        [     AxiDataW-1:0]                  ram_rdata;
+  logic                                             dma_write;
+  logic        [     NumCores-1:0]                  grant;
+  logic        [     CoreIdxW-1:0]                  rr_next_q;
+  logic        [     NumCores-1:0]                  rvalid_s1_q;
+  logic        [     NumCores-1:0]                  rvalid_s2_q;
+  logic        [     AxiDataW-1:0]                  rdata_q;
 
   // Reflected CRC-32 over one beat, byte 0 first
   function automatic logic [31:0] crc32_beat(input logic [31:0] crc_in,
@@ -239,10 +239,10 @@ module cb_tbl
         LOAD_IDLE: begin
           if (load_start_i && |bank_free) begin
             load_state_q <= LOAD_ADDR;
-            load_bank_q <= free_bank;
-            load_set_q <= load_set_i;
-            load_addr_q <= {load_addr_i, 10'd0};
-            load_beat_q <= '0;
+            load_bank_q  <= free_bank;
+            load_set_q   <= load_set_i;
+            load_addr_q  <= {load_addr_i, 10'd0};
+            load_beat_q  <= '0;
             load_burst_q <= '0;
             load_error_q <= 1'b0;
             for (int unsigned bank = 0; bank < NumBanks; bank++) begin
@@ -273,7 +273,7 @@ module cb_tbl
             end
             if (m_axi_rlast_i) begin
               load_burst_q <= load_burst_q + 2'd1;
-              load_addr_q <= load_addr_q + BurstBytes;
+              load_addr_q  <= load_addr_q + BurstBytes;
               if ((load_burst_q == 2'(NumBursts - 1)) || load_error_q ||
                   (m_axi_rresp_i != 2'b00)) begin
                 load_state_q <= LOAD_CHECK;
@@ -312,9 +312,9 @@ module cb_tbl
       evt_read_err_o <= 1'b0;
       evt_crc_err_o <= 1'b0;
     end else begin
-      evt_loaded_o <= 1'b0;
+      evt_loaded_o   <= 1'b0;
       evt_read_err_o <= 1'b0;
-      evt_crc_err_o <= 1'b0;
+      evt_crc_err_o  <= 1'b0;
 
       if (load_start_i || load_nobank_i) begin
         status_ok_q <= 1'b0;
@@ -325,7 +325,7 @@ module cb_tbl
 
       if (commit_i) begin
         generation_q <= generation_q + GenerationW'(1);
-        boundary_q <= boundary_shadow_i;
+        boundary_q   <= boundary_shadow_i;
         for (int unsigned set = 0; set < NumSets; set++) begin
           if (commit_mask_i[set] && staged_valid_q[set]) begin
             set_valid_q[set] <= 1'b1;
@@ -399,9 +399,9 @@ module cb_tbl
 
   always_comb begin
     snap_o.generation = generation_q;
-    snap_o.set_valid = set_valid_q;
-    snap_o.set_bank = set_bank_q;
-    snap_o.boundary = boundary_q;
+    snap_o.set_valid  = set_valid_q;
+    snap_o.set_bank   = set_bank_q;
+    snap_o.boundary   = boundary_q;
   end
 
   assign bank_serial_o = serial_q;
@@ -423,27 +423,27 @@ module cb_tbl
   assign rd_gnt_o = grant;
 
   always_comb begin
-    ram_req = dma_write;
-    ram_we = dma_write;
+    ram_req  = dma_write;
+    ram_we   = dma_write;
     ram_addr = {load_bank_q, load_beat_q};
     for (int unsigned core = 0; core < NumCores; core++) begin
       if (grant[core]) begin
-        ram_req = 1'b1;
+        ram_req  = 1'b1;
         ram_addr = {rd_bank_i[core], rd_row_i[core]};
       end
     end
   end
 
   cb_ram_sp #(
-    .Depth(StoreRows),
-    .Width(AxiDataW)
+      .Depth(StoreRows),
+      .Width(AxiDataW)
   ) u_store (
-    .clk_i  (clk_i),
-    .req_i  (ram_req),
-    .we_i   (ram_we),
-    .addr_i (ram_addr[$clog2(StoreRows)-1:0]),
-    .wdata_i(m_axi_rdata_i),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr[$clog2(StoreRows)-1:0]),
+      .wdata_i(m_axi_rdata_i),
+      .rdata_o(ram_rdata)
   );
 
   // Return read data two cycles after the grant
@@ -468,7 +468,7 @@ module cb_tbl
   end
 
   assign rd_rvalid_o = rvalid_s2_q;
-  assign rd_rdata_o = rdata_q;
+  assign rd_rdata_o  = rdata_q;
 
   // Reference counts stay in range; a core holds at most three snapshots
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_ref_check
@@ -479,7 +479,8 @@ module cb_tbl
   `CB_ASSERT(one_grant, $onehot0(rd_gnt_o))
   `CB_ASSERT(grant_requested, (rd_gnt_o & ~rd_req_i) == '0)
   `CB_ASSERT(start_needs_bank, load_start_i |-> load_bank_free_o && !load_busy_o)
-  `CB_ASSERT(arvalid_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(m_axi_araddr_o))
+  `CB_ASSERT(arvalid_held, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o)
+  `CB_ASSERT(araddr_stable, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_araddr_o))
   `CB_ASSERT(rvalid_in_burst, m_axi_rvalid_i |-> load_state_q == LOAD_DATA)
   `CB_ASSERT(crc_idle_at_start, load_start_i |-> !crc_busy)
 
