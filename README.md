@@ -1,0 +1,97 @@
+# Castlebar-SCL
+
+Castlebar-SCL is a 5G NR downlink polar blind decoder in SystemVerilog. It decodes PDCCH candidates and PBCH with CRC-aided successive-cancellation list decoding at list sizes 2, 4 and 8 on 4-bit (or 3-bit) LUT-quantized LLRs, for mother codes of up to 512 bits. A host posts jobs over AXI4-Lite, streams the LLRs of a monitoring occasion over AXI4-Stream, and receives one 32-byte record per candidate-size pair in a ring in host memory.
+
+There are two builds of `cb_top`: the large build with four decoder cores, 144-unit LLR slots and 16 reorder entries, and the small build with one core, 64-unit slots and 4 reorder entries.
+
+```
+              AXI4-Lite                          AXI4 (128-bit master)
+                  |                            read: images   write: records
+                  v                                 ^                ^
+  +---------------------------+              +-------------+   +-----------+
+  | cb_csr  registers, staging|------------->|   cb_tbl    |   |  cb_out   |--> irq_o
+  |   doorbell, interrupts    |   load/commit| 20 banks,   |   | 32-byte   |
+  +---------------------------+              | CRC-32, map,|   | records,  |
+        | staging   | doorbell               | ref counts  |   | ring      |
+        v           v                        +-------------+   +-----------+
+  +---------------------------+  snapshot         |  table rows       ^
+  | cb_sched  job queue, pair |<------------------+                   | records in
+  | dispatch, reorder buffer  |------------------------------------------+ pair order
+  +---------------------------+                   |
+        | pairs (with job context and snapshot)   |
+        v                                         v
+  +------------------------------------------------------------------+
+  | cb_core (x NUM_CORES)                                             |
+  |  cb_rrec  gather, repetition, puncture, shorten, deinterleave     |
+  |  cb_quant statistics, set choice, quantizer, table copy           |
+  |  cb_plan  N, frozen set, node schedule, info map (two halves)     |
+  |  cb_pe    8 lanes x 32 PEs, LUT f and g, index memory, lazy copy  |
+  |  cb_path  metrics, fast nodes, sorter, partial sums, CRC, result  |
+  +------------------------------------------------------------------+
+        ^ gather
+  +---------------------------+
+  | cb_llr_in two slots, tags |<-- AXI4-Stream LLRs (16 x 8 bits a beat)
+  +---------------------------+
+```
+
+## Documents
+
+| document | content |
+| --- | --- |
+| `doc/interface.rst` | ports, registers, job staging, fills, table images, records, interrupts, reset, requests that meet |
+| `doc/decoder.rst` | the decoder algorithm, exactly enough for a bit-exact model |
+| `doc/microarchitecture.rst` | how the units are built |
+| `doc/verification.rst` | models, testbenches and make targets |
+| `doc/design_review.rst` | the review of the plan and the tests that cover each finding |
+| `sw/cb_regs.h` | register header for software |
+| `tools/README.rst` | the tools behind the make targets, with versions |
+
+## Features
+
+- AXI4-Stream ingest of 7-beat CCE units into two ping-pong slots, with fill tags and orphan handling.
+- Job posting through a staging window and a doorbell, with range checks and a four-entry queue.
+- Pair enumeration in candidate then size order, invalid and no-table pairs reported without decoding, one pair dispatched a cycle to any free core, a table snapshot taken at dispatch, results released in pair order from a reorder buffer.
+- Rate recovery for repetition, puncturing and shortening with sub-block deinterleaving, set choice from the candidate's mean magnitude, and a seven-threshold quantizer with a 3-bit mode.
+- Code construction in hardware (N, frozen set with pre-freezing, iIL pattern, node schedule with rate-0, rate-1, repetition and SPC nodes), from constant tables generated out of the installed py3gpp package.
+- 32 processing elements a path, LUT f and g per stage, pointer-based lazy copy of indices, partial sums and decoded bits, a pipelined sorter, per-path CRC with RNTI masking, path-metric checkpoints and CRC-based early termination.
+- Table store of 20 banks with DMA image loading, CRC-32 check, staged commit by set mask, a generation counter and per-bank reference counts.
+- Records written in bursts of up to eight with a space check against the host read index, and job-done and ring-threshold interrupts.
+
+## Measured results
+
+Figures are from the make targets named, at seed 1. Targets are the requirements' figures.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| full decode at N = 512, K = 164, L = 8, decoder cycles | at most 1,500 | 579 | `make core-test`, `make test-cb-dec` |
+| fork step, from the node indices to the next operation, worst over node classes | at most 4 cycles | 4 | `make test-cb-dec` |
+| 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
+| 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,040 at level 4, 38,112 at level 16 | `make top-large-throughput` |
+| noise-only decodes of that code, mean share of a full decode | at most 40% | 81% in simulation (its images mostly disable the checkpoints), 68% to 82% in the model with calibrated thresholds | `make core-test`, `make sweep-noise` |
+| accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode | at most 0.3 dB | 0.17 to 0.44 dB, met for 2 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
+| accuracy gap, 3-bit mode | at most 0.7 dB | 0.58 to 1.66 dB, met for 1 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
+| agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
+| RTL line and branch coverage, both builds | 90% | 97.4% of lines, 97.2% of branches | `make coverage` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 25 killed, 2 proved equivalent, 2 waived, 1 survivor listed below | `make mutants` |
+| small build after synthesis, slow corner, 2,604 ps | no negative slack | +34 ps on the synthesis tool's layout estimate, -242 ps in its plain report | `make synth TOP=cb_top SYNTH_BUILD=small` |
+
+The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 3,000 frames per point rather than the 20,000 that the requirements set. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated, and the bank reference counts (see `dv/formal/README.rst`).
+
+## Building and testing
+
+The test command is `.ci/run`. It installs the Python packages (py3gpp 0.6.0 and NumPy) and runs `make ci`: the ROM package check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), and every self-checking test (`make test`), which includes the unit, core and top-level testbenches of both builds and the mutants. Single tests are make targets listed in `doc/verification.rst`. The long runs (`core-long`, `top-long`, `top-large-throughput`, `coverage`, `formal`, the `sweep-*` targets and `synth`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+
+py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing per 38.212. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
+
+## Known issues
+
+| issue | reason |
+| --- | --- |
+| Job abort, slot deadlines, core drain and clock gating are not built. `ABORT`, `CORE_ONLINE`, `JOB_DEADLINE` and `IRQ_STATUS.ABORTED` read and write without effect, `CORE_STATUS` bits 11:8 stay 0, and the clock-gate wrapper is not instantiated. | later work |
+| Mutant m15 (the abort pulse of the register block) survives, because nothing consumes the abort pulse yet. | follows from the line above |
+| The early-termination target is missed: 81% in simulation and 68% to 82% in the model against 40%. Per-set thresholds on the best path metric do not separate noise from signal at the codes' operating SNR. | the statistic needs an architecture change and a new review |
+| The accuracy targets are missed after two table designs: 4-bit gaps 0.35, 0.19, 0.30, 0.17, 0.44 and 0.31 dB and 3-bit gaps 1.11, 0.58, 1.56, 0.83, 1.56 and 1.66 dB for levels 2, 2, 4, 4, 8 and 8 at A = 12, 140, 12, 140, 12 and 140. | table design |
+| The false-alarm target is not measured: 30,000 noise-only decodes per code gave 0 alarms for the floating-point decoder and at most 1 for the bit-exact model, so the ratio is undefined at any affordable count. | statistics |
+| The accuracy sweeps ran at 3,000 frames per point, not 20,000, and the RTL has not been compared with the model on 2,000 frames of each accuracy point. `make core-long` compares about 12,000 random pairs. | run time |
+| The plain synthesis report of the small build is negative, the large build has not been resynthesized since the path-unit fix, and no layout, equivalence check or netlist simulation has been run. | later work |
+| The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. | proof run time |
