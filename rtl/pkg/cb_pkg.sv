@@ -110,75 +110,75 @@ package cb_pkg;
 
   // Job staging words
   typedef struct packed {
-    logic            valid;
-    logic            pbch;
-    logic [7:0]      a_len;
+    logic       valid;
+    logic       pbch;
+    logic [7:0] a_len;
   } size_entry_t;
 
   typedef struct packed {
-    logic [3:0]      size_mask;
-    logic [4:0]      level;
+    logic [3:0]       size_mask;
+    logic [4:0]       level;
     logic [UnitW-1:0] first_unit;
   } cand_entry_t;
 
   // Table store snapshot taken at dispatch
   typedef struct packed {
-    logic [GenerationW-1:0]                    generation;
-    logic [NumSets-1:0]                        set_valid;
-    logic [NumSets-1:0][BankIdxW-1:0]          set_bank;
-    logic [NumBoundaries-1:0][BoundaryW-1:0]   boundary;
+    logic [GenerationW-1:0]                  generation;
+    logic [NumSets-1:0]                      set_valid;
+    logic [NumSets-1:0][BankIdxW-1:0]        set_bank;
+    logic [NumBoundaries-1:0][BoundaryW-1:0] boundary;
   } tbl_snapshot_t;
 
   // Pair handed to a core, with everything it needs from its job
   typedef struct packed {
-    logic [JobTagW-1:0]                        job_tag;
-    logic [PairIdxW-1:0]                       pair_num;
-    logic [CandIdxW-1:0]                       cand_idx;
-    logic [1:0]                                size_idx;
-    list_e                                     list_size;
-    logic                                      pbch;
+    logic [JobTagW-1:0]             job_tag;
+    logic [PairIdxW-1:0]            pair_num;
+    logic [CandIdxW-1:0]            cand_idx;
+    logic [1:0]                     size_idx;
+    list_e                          list_size;
+    logic                           pbch;
     // A' of the decoder algorithm, 32 for PBCH
-    logic [7:0]                                a_len;
-    logic [2:0]                                al_log2;
-    logic [UnitW-1:0]                          first_unit;
-    logic                                      slot;
-    logic [3:0]                                rnti_count;
-    logic [MaxRntis-1:0][RntiW-1:0]            rnti;
-    logic                                      force_set;
-    logic [SetIdxW-1:0]                        forced_set;
-    logic                                      last_pair;
-    logic [3:0]                                rob_idx;
-    tbl_snapshot_t                             snap;
+    logic [7:0]                     a_len;
+    logic [2:0]                     al_log2;
+    logic [UnitW-1:0]               first_unit;
+    logic                           slot;
+    logic [3:0]                     rnti_count;
+    logic [MaxRntis-1:0][RntiW-1:0] rnti;
+    logic                           force_set;
+    logic [SetIdxW-1:0]             forced_set;
+    logic                           last_pair;
+    logic [3:0]                     rob_idx;
+    tbl_snapshot_t                  snap;
   } pair_desc_t;
 
   // Result that a core hands to its reorder entry
   typedef struct packed {
-    status_e                                   status;
-    logic [3:0]                                rnti_idx;
-    logic [RntiW-1:0]                          rnti_value;
-    logic [MetricW-1:0]                        metric;
-    logic [CyclesW-1:0]                        cycles;
-    logic [SetIdxW-1:0]                        set;
-    logic [GenerationW-1:0]                    generation;
-    logic [MaxA-1:0]                           payload;
+    status_e                status;
+    logic [3:0]             rnti_idx;
+    logic [RntiW-1:0]       rnti_value;
+    logic [MetricW-1:0]     metric;
+    logic [CyclesW-1:0]     cycles;
+    logic [SetIdxW-1:0]     set;
+    logic [GenerationW-1:0] generation;
+    logic [MaxA-1:0]        payload;
   } core_result_t;
 
   // Result record as written to the host ring (bit 0 is bit 0 of byte 0)
   typedef struct packed {
-    logic [MaxA-1:0]                           payload;
-    logic [7:0]                                a_len;
-    logic [CyclesW-1:0]                        cycles;
-    logic [GenerationW-1:0]                    generation;
-    logic [MetricW-1:0]                        metric;
-    logic [RntiW-1:0]                          rnti_value;
-    logic [3:0]                                rnti_idx;
-    logic [SetIdxW-1:0]                        set;
-    list_e                                     list_size;
-    logic [1:0]                                size_idx;
-    status_e                                   status;
-    logic [CandIdxW-1:0]                       cand_idx;
-    logic [PairIdxW-1:0]                       pair_num;
-    logic [JobTagW-1:0]                        job_tag;
+    logic [MaxA-1:0]        payload;
+    logic [7:0]             a_len;
+    logic [CyclesW-1:0]     cycles;
+    logic [GenerationW-1:0] generation;
+    logic [MetricW-1:0]     metric;
+    logic [RntiW-1:0]       rnti_value;
+    logic [3:0]             rnti_idx;
+    logic [SetIdxW-1:0]     set;
+    list_e                  list_size;
+    logic [1:0]             size_idx;
+    status_e                status;
+    logic [CandIdxW-1:0]    cand_idx;
+    logic [PairIdxW-1:0]    pair_num;
+    logic [JobTagW-1:0]     job_tag;
   } record_t;
 
   // Plan entries
@@ -189,8 +189,8 @@ package cb_pkg;
   } node_t;
 
   typedef struct packed {
-    logic        is_crc;
-    logic [7:0]  pos;
+    logic            is_crc;
+    logic [7:0]      pos;
     logic [CrcW-1:0] col;
   } info_t;
 
@@ -207,10 +207,10 @@ package cb_pkg;
   endfunction
 
   function automatic logic [3:0] code_n_log2(input logic [KW-1:0] k, input logic [EW-1:0] e);
-    logic [3:0] log_e;
-    logic [3:0] n1;
-    logic [3:0] n2;
-    logic [3:0] n;
+    logic [ 3:0] log_e;
+    logic [ 3:0] n1;
+    logic [ 3:0] n2;
+    logic [ 3:0] n;
     logic [15:0] e_x8;
     logic [15:0] half_x9;
     logic [15:0] k_x16;
@@ -226,7 +226,7 @@ package cb_pkg;
       n1 = log_e;
     end
     n2 = ceil_log2_11(EW'(k)) + 4'd3;
-    n = (n1 < n2) ? n1 : n2;
+    n  = (n1 < n2) ? n1 : n2;
     if (n > 4'(LogMaxN)) n = 4'(LogMaxN);
     if (n < 4'd5) n = 4'd5;
     return n;
@@ -237,7 +237,7 @@ package cb_pkg;
     logic [15:0] k_x16;
     logic [15:0] e_x7;
     k_x16 = 16'(k) << 4;
-    e_x7 = 16'(e) * 16'd7;
+    e_x7  = 16'(e) * 16'd7;
     if (16'(e) >= (16'd1 << n_log2)) return RM_REPETITION;
     if (k_x16 <= e_x7) return RM_PUNCTURE;
     return RM_SHORTEN;

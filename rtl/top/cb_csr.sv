@@ -5,79 +5,79 @@
 module cb_csr
   import cb_pkg::*;
 #(
-  parameter int unsigned NumCores = 1,
-  parameter int unsigned SlotUnits = 64,
-  parameter int unsigned RobEntries = 4
+    parameter int unsigned NumCores   = 1,
+    parameter int unsigned SlotUnits  = 64,
+    parameter int unsigned RobEntries = 4
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  // AXI4-Lite slave
-  input  logic                                    s_axil_awvalid_i,
-  output logic                                    s_axil_awready_o,
-  input  logic [15:0]                             s_axil_awaddr_i,
-  input  logic                                    s_axil_wvalid_i,
-  output logic                                    s_axil_wready_o,
-  input  logic [31:0]                             s_axil_wdata_i,
-  input  logic [3:0]                              s_axil_wstrb_i,
-  output logic                                    s_axil_bvalid_o,
-  input  logic                                    s_axil_bready_i,
-  output logic [1:0]                              s_axil_bresp_o,
-  input  logic                                    s_axil_arvalid_i,
-  output logic                                    s_axil_arready_o,
-  input  logic [15:0]                             s_axil_araddr_i,
-  output logic                                    s_axil_rvalid_o,
-  input  logic                                    s_axil_rready_i,
-  output logic [31:0]                             s_axil_rdata_o,
-  output logic [1:0]                              s_axil_rresp_o,
-  // control and status
-  output logic                                    stop_o,
-  input  logic                                    idle_i,
-  input  logic [2:0]                              queue_count_i,
-  input  logic                                    queue_full_i,
-  input  logic [NumCores-1:0]                     core_busy_i,
-  input  logic                                    rec_pending_i,
-  output logic [NumCores-1:0]                     core_online_o,
-  output logic                                    abort_o,
-  output logic [JobTagW-1:0]                      abort_tag_o,
-  // staging and doorbell
-  output logic                                    stage_we_o,
-  output logic [8:0]                              stage_word_o,
-  output logic [31:0]                             stage_wdata_o,
-  output logic                                    doorbell_o,
-  input  logic                                    doorbell_done_i,
-  input  logic [1:0]                              doorbell_result_i,
-  input  logic [7:0]                              doorbell_pairs_m1_i,
-  // ring
-  output logic [AxiAddrW-1:5]                     ring_base_o,
-  output logic [3:0]                              ring_size_log2_o,
-  output logic [RingIdxW-1:0]                     ring_rd_o,
-  output logic                                    ring_reset_o,
-  output logic [RingIdxW-1:0]                     ring_thresh_o,
-  input  logic [RingIdxW-1:0]                     ring_wr_i,
-  // table store
-  output logic [AxiAddrW-1:10]                    load_addr_o,
-  output logic [SetIdxW-1:0]                      load_set_o,
-  output logic                                    load_start_o,
-  output logic                                    load_nobank_o,
-  input  logic                                    load_busy_i,
-  input  logic                                    load_bank_free_i,
-  input  logic [31:0]                             tbl_status_i,
-  output logic                                    commit_o,
-  output logic [NumSets-1:0]                      commit_mask_o,
-  output logic [NumBoundaries-1:0][BoundaryW-1:0] boundary_shadow_o,
-  input  tbl_snapshot_t                           snap_i,
-  // events
-  input  logic                                    evt_job_done_i,
-  input  logic                                    ring_thresh_hit_i,
-  input  logic                                    evt_overflow_i,
-  input  logic                                    evt_partial_i,
-  input  logic                                    evt_orphan_i,
-  input  logic                                    evt_loaded_i,
-  input  logic                                    evt_read_err_i,
-  input  logic                                    evt_crc_err_i,
-  input  logic                                    evt_write_err_i,
-  input  logic                                    evt_aborted_i,
-  output logic                                    irq_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // AXI4-Lite slave
+    input  logic                                             s_axil_awvalid_i,
+    output logic                                             s_axil_awready_o,
+    input  logic          [             15:0]                s_axil_awaddr_i,
+    input  logic                                             s_axil_wvalid_i,
+    output logic                                             s_axil_wready_o,
+    input  logic          [             31:0]                s_axil_wdata_i,
+    input  logic          [              3:0]                s_axil_wstrb_i,
+    output logic                                             s_axil_bvalid_o,
+    input  logic                                             s_axil_bready_i,
+    output logic          [              1:0]                s_axil_bresp_o,
+    input  logic                                             s_axil_arvalid_i,
+    output logic                                             s_axil_arready_o,
+    input  logic          [             15:0]                s_axil_araddr_i,
+    output logic                                             s_axil_rvalid_o,
+    input  logic                                             s_axil_rready_i,
+    output logic          [             31:0]                s_axil_rdata_o,
+    output logic          [              1:0]                s_axil_rresp_o,
+    // control and status
+    output logic                                             stop_o,
+    input  logic                                             idle_i,
+    input  logic          [              2:0]                queue_count_i,
+    input  logic                                             queue_full_i,
+    input  logic          [     NumCores-1:0]                core_busy_i,
+    input  logic                                             rec_pending_i,
+    output logic          [     NumCores-1:0]                core_online_o,
+    output logic                                             abort_o,
+    output logic          [      JobTagW-1:0]                abort_tag_o,
+    // staging and doorbell
+    output logic                                             stage_we_o,
+    output logic          [              8:0]                stage_word_o,
+    output logic          [             31:0]                stage_wdata_o,
+    output logic                                             doorbell_o,
+    input  logic                                             doorbell_done_i,
+    input  logic          [              1:0]                doorbell_result_i,
+    input  logic          [              7:0]                doorbell_pairs_m1_i,
+    // ring
+    output logic          [     AxiAddrW-1:5]                ring_base_o,
+    output logic          [              3:0]                ring_size_log2_o,
+    output logic          [     RingIdxW-1:0]                ring_rd_o,
+    output logic                                             ring_reset_o,
+    output logic          [     RingIdxW-1:0]                ring_thresh_o,
+    input  logic          [     RingIdxW-1:0]                ring_wr_i,
+    // table store
+    output logic          [    AxiAddrW-1:10]                load_addr_o,
+    output logic          [      SetIdxW-1:0]                load_set_o,
+    output logic                                             load_start_o,
+    output logic                                             load_nobank_o,
+    input  logic                                             load_busy_i,
+    input  logic                                             load_bank_free_i,
+    input  logic          [             31:0]                tbl_status_i,
+    output logic                                             commit_o,
+    output logic          [      NumSets-1:0]                commit_mask_o,
+    output logic          [NumBoundaries-1:0][BoundaryW-1:0] boundary_shadow_o,
+    input  tbl_snapshot_t                                    snap_i,
+    // events
+    input  logic                                             evt_job_done_i,
+    input  logic                                             ring_thresh_hit_i,
+    input  logic                                             evt_overflow_i,
+    input  logic                                             evt_partial_i,
+    input  logic                                             evt_orphan_i,
+    input  logic                                             evt_loaded_i,
+    input  logic                                             evt_read_err_i,
+    input  logic                                             evt_crc_err_i,
+    input  logic                                             evt_write_err_i,
+    input  logic                                             evt_aborted_i,
+    output logic                                             irq_o
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -132,55 +132,55 @@ module cb_csr
   localparam logic [1:0] DoorbellRefusedHeader = 2'd3;
 
   // Bus state
-  logic                      up_q;
-  logic                      aw_held_q;
-  logic [15:0]               aw_addr_q;
-  logic                      w_held_q;
-  logic [31:0]               w_data_q;
-  logic [3:0]                w_strb_q;
-  logic                      bvalid_q;
-  logic [1:0]                bresp_q;
-  logic                      doorbell_wait_q;
-  logic                      rvalid_q;
-  logic [31:0]               rdata_q;
-  logic [1:0]                rresp_q;
+  logic                                    up_q;
+  logic                                    aw_held_q;
+  logic [             15:0]                aw_addr_q;
+  logic                                    w_held_q;
+  logic [             31:0]                w_data_q;
+  logic [              3:0]                w_strb_q;
+  logic                                    bvalid_q;
+  logic [              1:0]                bresp_q;
+  logic                                    doorbell_wait_q;
+  logic                                    rvalid_q;
+  logic [             31:0]                rdata_q;
+  logic [              1:0]                rresp_q;
 
   // Registers
-  logic                      stop_q;
-  logic [NumIrq-1:0]         irq_status_q;
-  logic [NumIrq-1:0]         irq_enable_q;
-  logic [7:0]                err_detail_q;
-  logic [1:0]                job_result_q;
-  logic [7:0]                job_pairs_m1_q;
-  logic [15:0]               job_accepted_q;
-  logic [15:0]               jobs_done_q;
-  logic [AxiAddrW-1:5]       ring_base_q;
-  logic [3:0]                ring_size_q;
-  logic [RingIdxW-1:0]       ring_rd_q;
-  logic [RingIdxW-1:0]       ring_thresh_q;
-  logic [AxiAddrW-1:10]      tbl_addr_q;
+  logic                                    stop_q;
+  logic [       NumIrq-1:0]                irq_status_q;
+  logic [       NumIrq-1:0]                irq_enable_q;
+  logic [              7:0]                err_detail_q;
+  logic [              1:0]                job_result_q;
+  logic [              7:0]                job_pairs_m1_q;
+  logic [             15:0]                job_accepted_q;
+  logic [             15:0]                jobs_done_q;
+  logic [     AxiAddrW-1:5]                ring_base_q;
+  logic [              3:0]                ring_size_q;
+  logic [     RingIdxW-1:0]                ring_rd_q;
+  logic [     RingIdxW-1:0]                ring_thresh_q;
+  logic [    AxiAddrW-1:10]                tbl_addr_q;
   logic [NumBoundaries-1:0][BoundaryW-1:0] boundary_shadow_q;
-  logic [NumCores-1:0]       core_online_q;
-  logic [JobTagW-1:0]        abort_tag_q;
+  logic [     NumCores-1:0]                core_online_q;
+  logic [      JobTagW-1:0]                abort_tag_q;
 
-  logic                      wr_fire;
-  logic                      wr_ok;
-  logic                      wr_strb_ok;
-  logic [15:0]               wr_addr;
-  logic [31:0]               wr_data;
-  logic                      rd_fire;
-  logic [15:0]               rd_addr;
-  logic [31:0]               rd_value;
-  logic                      rd_ok;
-  logic                      in_stage_wr;
-  logic                      in_stage_rd;
-  logic [NumIrq-1:0]         irq_events;
-  logic [NumIrq-1:0]         irq_clear;
-  logic [7:0]                err_events;
-  logic [7:0]                err_clear;
-  logic                      doorbell_refused;
-  logic [15:0][BoundaryW-1:0] boundary_shadow_pad;
-  logic [15:0][BoundaryW-1:0] boundary_active_pad;
+  logic                                    wr_fire;
+  logic                                    wr_ok;
+  logic                                    wr_strb_ok;
+  logic [             15:0]                wr_addr;
+  logic [             31:0]                wr_data;
+  logic                                    rd_fire;
+  logic [             15:0]                rd_addr;
+  logic [             31:0]                rd_value;
+  logic                                    rd_ok;
+  logic                                    in_stage_wr;
+  logic                                    in_stage_rd;
+  logic [       NumIrq-1:0]                irq_events;
+  logic [       NumIrq-1:0]                irq_clear;
+  logic [              7:0]                err_events;
+  logic [              7:0]                err_clear;
+  logic                                    doorbell_refused;
+  logic [             15:0][BoundaryW-1:0] boundary_shadow_pad;
+  logic [             15:0][BoundaryW-1:0] boundary_active_pad;
 
   // Accept address and data separately
   assign s_axil_awready_o = up_q && !aw_held_q;
@@ -215,8 +215,7 @@ module cb_csr
           wr_ok = !rec_pending_i;
         end
         (wr_addr == AddrRingSize): begin
-          wr_ok = !rec_pending_i && (wr_data[3:0] >= 4'd3) &&
-                  (wr_data[31:4] == '0);
+          wr_ok = !rec_pending_i && (wr_data[3:0] >= 4'd3) && (wr_data[31:4] == '0);
         end
         (wr_addr == AddrTblLoad): begin
           wr_ok = !load_busy_i && load_bank_free_i;
@@ -249,25 +248,25 @@ module cb_csr
     unique case (1'b1)
       (rd_addr == AddrId): rd_value = IdValue;
       (rd_addr == AddrBuild): begin
-        rd_value[3:0] = 4'(NumCores);
-        rd_value[15:8] = 8'(SlotUnits);
+        rd_value[3:0]   = 4'(NumCores);
+        rd_value[15:8]  = 8'(SlotUnits);
         rd_value[20:16] = 5'(RobEntries);
       end
       (rd_addr == AddrCtrl): rd_value[0] = stop_q;
       (rd_addr == AddrStatus): begin
-        rd_value[0] = idle_i;
+        rd_value[0]   = idle_i;
         rd_value[6:4] = queue_count_i;
-        rd_value[7] = queue_full_i;
-        rd_value[8] = load_busy_i;
-        rd_value[9] = |core_busy_i;
-        rd_value[10] = rec_pending_i;
+        rd_value[7]   = queue_full_i;
+        rd_value[8]   = load_busy_i;
+        rd_value[9]   = |core_busy_i;
+        rd_value[10]  = rec_pending_i;
       end
       (rd_addr == AddrIrqStatus): rd_value[NumIrq-1:0] = irq_status_q;
       (rd_addr == AddrIrqEnable): rd_value[NumIrq-1:0] = irq_enable_q;
       (rd_addr == AddrErrDetail): rd_value[7:0] = err_detail_q;
       (rd_addr == AddrJobStatus): begin
-        rd_value[1:0] = job_result_q;
-        rd_value[15:8] = job_pairs_m1_q;
+        rd_value[1:0]   = job_result_q;
+        rd_value[15:8]  = job_pairs_m1_q;
         rd_value[31:16] = job_accepted_q;
       end
       (rd_addr == AddrJobsDone): rd_value[15:0] = jobs_done_q;
@@ -368,9 +367,9 @@ module cb_csr
           doorbell_wait_q <= 1'b1;
         end else begin
           aw_held_q <= 1'b0;
-          w_held_q <= 1'b0;
-          bvalid_q <= 1'b1;
-          bresp_q <= wr_ok ? RespOkay : RespSlverr;
+          w_held_q  <= 1'b0;
+          bvalid_q  <= 1'b1;
+          bresp_q   <= wr_ok ? RespOkay : RespSlverr;
         end
       end
       if (doorbell_wait_q && doorbell_done_i) begin
@@ -385,8 +384,8 @@ module cb_csr
       end
       if (rd_fire) begin
         rvalid_q <= 1'b1;
-        rdata_q <= rd_value;
-        rresp_q <= rd_ok ? RespOkay : RespSlverr;
+        rdata_q  <= rd_value;
+        rresp_q  <= rd_ok ? RespOkay : RespSlverr;
       end else if (rvalid_q && s_axil_rready_i) begin
         rvalid_q <= 1'b0;
       end
@@ -432,7 +431,7 @@ module cb_csr
           (wr_addr == AddrRingBaseHi): ring_base_q[AxiAddrW-1:32] <= wr_data[7:0];
           (wr_addr == AddrRingSize): begin
             ring_size_q <= wr_data[3:0];
-            ring_rd_q <= '0;
+            ring_rd_q   <= '0;
           end
           (wr_addr == AddrRingRd): ring_rd_q <= wr_data[RingIdxW-1:0];
           (wr_addr == AddrRingThresh): ring_thresh_q <= wr_data[RingIdxW-1:0];
@@ -480,7 +479,8 @@ module cb_csr
 
   // Handshake rules
   `CB_ASSERT(bvalid_held, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o)
-  `CB_ASSERT(rvalid_held, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable(s_axil_rdata_o))
+  `CB_ASSERT(rvalid_held, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
+                          (s_axil_rdata_o))
   `CB_ASSERT(bresp_stable, s_axil_bvalid_o && !s_axil_bready_i |=> $stable(s_axil_bresp_o))
   `CB_ASSERT(doorbell_one_at_a_time, doorbell_o |=> !doorbell_o)
 
