@@ -46,11 +46,11 @@ SEED ?= 1
 TEST_MK := $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include $(TEST_MK)
 
-.PHONY: ci lint elab test rom synth tools-check versions
+.PHONY: ci lint elab test rom synth tools-check versions format
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS)) $(TESTS)
 
-ci: rom lint elab test
+ci: rom format lint elab test
 
 # Fail at once on a missing tool
 tools-check:
@@ -66,6 +66,14 @@ versions:
 	@verible-verilog-format --version | head -1
 	@$(PYTHON) --version
 	@$(PYTHON) -c 'import numpy, importlib.metadata as m; print("numpy", numpy.__version__, "py3gpp", m.version("py3gpp"))'
+
+# RTL must be as Verible formats it
+format: tools-check
+	@echo "format: checking RTL with Verible"
+	@status=0; for file in $$(git ls-files 'rtl/*.sv' 'rtl/*.svh'); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 \
+	    || { echo "error: $$file is not formatted" >&2; status=1; }; \
+	done; exit $$status
 
 # Lint
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
