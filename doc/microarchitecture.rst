@@ -133,16 +133,16 @@ Gather requests of the cores are granted round-robin, one beat a cycle for the w
 Scheduler
 ---------
 
-The queue keeps the header, size and RNTI words of four jobs in registers and their candidates in the candidate RAM, addressed by queue position and candidate index. Staging writes have priority on the RAM port, and the fetch of the head job's candidates waits for them. The written flags and size masks of all 256 candidates are mirrored in registers, so the doorbell check counts pairs in 16 groups of 16 candidates in its first cycle and adds the groups in its second.
+The queue keeps the header, size and RNTI words of four jobs in registers and their candidates in the candidate RAM, addressed by queue position and candidate index. Staging writes have priority on the RAM port, and the fetch of the head job's candidates waits for them. The written flag and the pair count of each of the 256 candidates are mirrored in registers. The pair count is the number of sizes in the candidate's size mask, counted when the candidate word is written, and the candidate count is decoded into group and member flags when ``JOB_HDR1`` is written. The doorbell check then adds the pair counts of each group of 16 candidates as a balanced tree in its first cycle, and the 16 group sums the same way in its second.
 
-The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs leave the pair register. Each entry keeps the job context (tag, pair number, candidate, size index, list size, A', last pair of the job) and is completed by the core result addressed by ``rob_idx``. The head entry is offered to ``cb_out`` when it is complete, and the record is assembled from context and result without a register stage. A counter per slot tracks the pairs dispatched from the slot less the gathers finished. A slot is released when its job has emitted its last pair and the counter is zero.
+The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs leave the pair register. Each entry keeps the job context (tag, pair number, candidate, size index, list size, A', last pair of the job) and is completed by the core result addressed by ``rob_idx``. The head entry is offered to ``cb_out`` when it is complete, and the record is assembled from context and result without a register stage. A counter per slot tracks the pairs dispatched from the slot less the gathers finished. A slot is released when the last pair of its job has left the pair register and the counter is zero.
 
 Table store
 -----------
 
-The loader state machine has the states ``LOAD_IDLE``, ``LOAD_ADDR``, ``LOAD_DATA`` and ``LOAD_CHECK``. A load takes the lowest free bank, where a bank is free when it is neither mapped nor staged nor held by a reference count nor being loaded. It reads the image as four bursts of 16 beats and writes every beat into the store. Beats 0 to 62 are also registered and folded into a CRC-32 in the next cycle, one 128-bit beat a cycle. A read error ends the load at the end of its burst. ``LOAD_CHECK`` compares the CRC with beat 63 and stages the bank for its set.
+The loader state machine has the states ``LOAD_IDLE``, ``LOAD_ADDR``, ``LOAD_DATA`` and ``LOAD_CHECK``. A load takes the lowest free bank, where a bank is free when it is neither mapped nor staged nor held by a reference count nor being loaded. It reads the image as four bursts of 16 beats and writes every beat into the store. Beats 0 to 62 are also registered and folded into the CRC-32 over the next two cycles, one beat a cycle. In the first cycle, the term of the beat alone is computed as one parity a CRC bit over the data bits that feed it, from a table built at elaboration. In the second, the running CRC is advanced over 128 bits the same way and the term is added. A read error ends the load at the end of its burst. ``LOAD_CHECK`` waits until the last term has been added, then compares the complemented CRC with the low word of beat 63 and stages the bank for its set.
 
-A commit writes the set map, the boundaries and the generation in one cycle. The snapshot presented to the scheduler is the registered state, so a pair dispatched in the commit cycle sees the state before it. Each bank has a 6-bit reference count. A dispatch adds one to the bank of every set mapped in the snapshot, and a core that hands its result back subtracts one for every set mapped in the pair's snapshot. Each bank also has a load serial, incremented when a load into it starts, so that a core can tell a reloaded bank from the image it already holds.
+A commit writes the set map, the boundaries and the generation in one cycle. The snapshot presented to the scheduler is the registered state, so a pair dispatched in the commit cycle sees the state before it. Each bank has a 6-bit reference count, and an assertion checks that no count reaches 63. A dispatch adds one to the bank of every set mapped in the snapshot, and a core that hands its result back subtracts one for every set mapped in the pair's snapshot. Each bank also has a load serial, incremented when a load into it starts, so that a core can tell a reloaded bank from the image it already holds.
 
 The store port gives an image beat priority over core reads, and grants core reads round-robin. Read data reaches the core two cycles after the grant.
 
