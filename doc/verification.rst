@@ -30,7 +30,7 @@ As the decoder algorithm document requires, the bit-exact model runs no stop che
 Unit testbenches
 ----------------
 
-Each testbench drives one unit and checks its outputs every cycle or every transaction against its reference. All but the RAM, scheduler and sorter tests also reset the unit once in mid-traffic and make an access in the first cycle after that reset.
+Each testbench drives one unit and checks its outputs every cycle or every transaction against its reference. All but the RAM and sorter tests also reset the unit once in mid-traffic and make an access in the first cycle after that reset.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +77,7 @@ Core testbench
 Top-level testbench
 -------------------
 
-``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` in its small build through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator.
+``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Its parameters ``NUM_CORES``, ``SLOT_UNITS`` and ``ROB_ENTRIES`` select the build, and each target passes those of the small or the large build from the build list of the Makefile. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator.
 
 .. list-table::
    :header-rows: 1
@@ -99,12 +99,156 @@ Top-level testbench
    * - ``random``
      - random jobs, fills, ring sizes and thresholds with backpressure everywhere
    * - ``throughput``, ``throughput16``
-     - 64 full decodes (N = 512, K = 164, L = 8) at level 4 or 16, checked against 110,000 cycles from the doorbell to the last write response and against 1,500 decoder cycles
+     - 64 full decodes a core (N = 512, K = 164, L = 8) at level 4 or 16, checked against 110,000 cycles from the doorbell to the last write response and against 1,500 decoder cycles
+
+The tests run in the following sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - build
+     - tests
+     - in ``make ci``
+   * - ``top-test``
+     - small
+     - every test above but ``throughput16``, in two runs of 11 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - yes
+   * - ``top-large-test``
+     - large
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``
+     - yes
+   * - ``top-large-throughput``
+     - large
+     - ``throughput`` and ``throughput16``, 256 decodes each, about two CPU minutes
+     - no
+   * - ``top-long``
+     - small
+     - ``throughput16`` and a 40-job ``random`` run
+     - no
+   * - ``top-smoke``
+     - ``TOP_BUILD`` (small)
+     - ``smoke``
+     - no
+
+Verilator build and coverage
+----------------------------
+
+The simulator counts no line coverage, so the top-level testbench is also built with Verilator. ``make top-verilator`` builds ``TOP_BUILD`` and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others). Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. One build takes about three minutes with two compile jobs (``TOP_VERILATOR_JOBS``). Both targets pass ``+verilator+error+limit+1000``, because Verilator otherwise stops at the first ``$error``.
+
+``make coverage`` builds the small and the large testbench with line and user coverage, runs each CI test of each build in a run of its own, and merges the data. It writes the annotated sources, an lcov file and ``report.txt`` into ``build/toptb/coverage`` and prints the line and branch coverage of each unit. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted, and there are no other exclusions. A test that fails in a coverage run fails the target after the report. The target takes about ten minutes and is not part of ``make ci``.
+
+Most uncovered lines are in constant functions that build ROM tables at elaboration (``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``), in unreachable ``default`` arms of state machines, or in the failure arms of internal consistency checks.
+
+Formal proofs
+-------------
+
+Three invariants are proved with SymbiYosys at small sizes, each on one unit inside a harness (``dv/formal/<name>/*_fv.sv``) that drives the unit as its neighbours may and checks it against its own bookkeeping. Yosys reads the RTL unchanged through ``read_slang``. Every proof starts from reset, and reset may be asserted again in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - mode
+     - depth
+   * - ``sort-paths2``, ``sort-paths4``
+     - ``cb_path_sort`` with 2 or 4 paths, 16-bit metrics
+     - k-induction
+     - 5
+   * - ``rob-prove``
+     - ``cb_sched_rob`` with 2 cores and 4 entries
+     - k-induction
+     - 3
+   * - ``tbl-prove``
+     - ``cb_tbl`` with 2 cores and at most 3 snapshots in flight
+     - k-induction
+     - 3
+   * - ``sort-cover``, ``rob-cover``, ``tbl-cover``
+     - as above, sorter with 4 paths
+     - cover
+     - 6, 12 and 8
+
+List sorter
+   For any candidates and any list size L from 1 to the number of paths, two cycles later the sorter keeps min(L, valid candidates) slots. Each kept slot names a distinct valid candidate with its own metric, the slots are in strictly increasing order of (metric, 2p + b), and no dropped valid candidate goes ahead of a kept one. Together these fix the output.
+
+Reorder buffer
+   Cores return one result to each live entry, in any order and from two cores in the same cycle. Every record leaves in allocation order with the context and result of its own allocation, is never offered before its result has arrived, and is offered in the cycle after its result arrives once it is the oldest. It leaves in any cycle in which ``rec_ready_i`` is high. A refused record stays offered and unchanged, ``free_o``, ``pending_o`` and ``waiting_o`` agree with the harness's shadow queue, and an allocation never lands on a live entry.
+
+Table store reference counts
+   The harness holds each snapshot taken at ``snap_take_i`` until a core releases it. Every bank's reference count equals the number of held snapshots that map the bank, a load never takes a bank that is mapped or held, and the store is never written in such a bank. Image reads are answered by a slave model with free data, response and timing.
+
+The harnesses also carry invariants on the unit's internal state (``fv_inv_*``), which are proved along with the rest. The proofs leave out the following:
+
+* The sorter at 8 paths, the size of the shipped decoder, because its proof did not finish within 20 minutes. It is covered by the harness simulation ``test-fv-sort-8``.
+* The reorder buffer at more than 2 cores and 4 entries, and aborts and core drains, which are not built. The harness simulation also runs at 4 cores and 16 entries.
+* Table store counts above 3, because at most 3 snapshots are in flight. The 6-bit counts overflow only past 63 references.
+* The table store contents, because the RAM macros are replaced by a model with free read data, and more than 2 cores.
+
+Yosys takes only immediate assertions and single-expression ``assert property``, so each rule is written twice in the harness: as a proof property (``fv_*``) and as a concurrent SVA property with implications, delays and ``$past`` (``sva_*``). The harness simulations ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large`` and ``test-fv-tbl`` run both sets in the simulator under random stimulus with one reset in mid-traffic, and each fails when too few events reached its checks. They are part of ``make test``.
+
+``make formal`` runs every harness simulation and every proof, and prints the result, mode, depth and run time of each. It fails on a proof that fails or ends undecided, and it is not part of ``make ci``. ``make -j4 formal`` runs the proofs side by side, and ``make formal-tbl-prove`` runs one proof alone. Logs and counterexample traces are kept in ``build/formal/<name>``.
+
+Model sweeps
+------------
+
+``cb_sweep`` (``dv/sweep``) measures the accuracy, early-termination and false-alarm targets on the models alone. It links the bit-exact and the floating-point model and encodes its own frames, and ``check_frames.py`` first checks its rate-matched bits against the frame generator. Frames are QPSK over AWGN, Es/N0 is the SNR axis, and both decoders run at L = 8 with the same RNTI list. The bit-exact model gets the LLRs times 8, rounded and saturated to 8 bits, and picks its set from the committed boundaries. A block error is a wrong payload, a failed CRC or the wrong RNTI. The 1 % point of a curve is interpolated on log BLER between the two SNR points around it.
+
+The bit-exact model has no clock, so ``cb_sweep`` estimates the cycles of a decode from the node schedule (672 cycles for a full decode at N = 512, K = 164, L = 8). The early-termination share that the requirements name is the one that the core testbench measures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+     - fails when
+     - in ``make ci``
+   * - ``sweep-smoke``
+     - encoder check, 300 accuracy frames a point at level 8, A = 140, and 2,000 noise-only frames at level 8, A = 12, Es/N0 0 dB
+     - the encoder differs from the generator, a run does not complete, or the noise-only targets are missed
+     - yes
+   * - ``sweep-accuracy``
+     - ``SWEEP_FRAMES`` (20,000) frames a point for levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets
+     - a gap exceeds 0.3 dB (4-bit) or 0.7 dB (3-bit), or a curve does not cross 1 %
+     - no
+   * - ``sweep-noise``
+     - ``SWEEP_NOISE_FRAMES`` (20,000) noise-only candidates a code at its float 1 % point, 8 RNTIs
+     - the estimated share exceeds 40 %
+     - no
+   * - ``sweep-falsealarm``
+     - ``SWEEP_ALARM_FRAMES`` (200,000) noise-only candidates a code through both decoders, 8 RNTIs
+     - the bit-exact model has more than 1.5 times the float decoder's false alarms, or the share exceeds 40 %
+     - no
+   * - ``sweep-calibrate``
+     - recalibrates the termination thresholds C1 to C3 and regenerates the table images
+     - a run does not complete
+     - no
+
+Mutants
+-------
+
+``scripts/mutants.py`` keeps 30 one-line RTL faults in ``dv/mutants/table.tsv``, 15 in control logic and 15 in the datapath, each with its old and new text and the test that must catch it. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds.
+
+``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. ``mutants.py prove ID`` checks a survivor against the original unit with eqy. Every unit with rows is in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - killed
+     - 25
+   * - proved equivalent by eqy
+     - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``)
+   * - waived
+     - m26 (both arms of the 3-bit metric clamp select the same entry at magnitude 3, and eqy did not finish on the whole path unit), m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read)
+   * - survived, known issue
+     - m15 (abort pulse of ``cb_csr``, which has no consumer until job abort is built)
 
 Make targets
 ------------
 
-``make ci`` runs ``rom``, ``lint``, ``elab`` and ``test``. The ``.ci/run`` script installs py3gpp 0.6.0 and NumPy, prints the tool versions and runs ``make ci``.
+``make ci`` runs ``rom``, ``format``, ``lint``, ``elab`` and ``test``. The ``.ci/run`` script installs py3gpp 0.6.0 and NumPy, prints the tool versions and runs ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -114,6 +258,9 @@ Make targets
      - in ``make ci``
    * - ``rom``
      - the ROM package regenerates identically from py3gpp
+     - yes
+   * - ``format``
+     - every RTL file is as Verible formats it
      - yes
    * - ``lint``
      - Verilator ``-Wall`` and slang on the small and the large build, waivers in ``rtl/lint/verilator.vlt``
@@ -137,25 +284,40 @@ Make targets
      - images regenerate identically, layout, CRC-32 and decoding through the committed sets
      - yes
    * - ``test-cb-fifo``, ``test-cb-ram``, ``test-cb-out``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-dec``
-     - the unit testbenches above
+     - the unit testbenches
+     - yes
+   * - ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large``, ``test-fv-tbl``
+     - the proof harnesses in the simulator
      - yes
    * - ``core-test``, ``core-saved``
      - the core testbench on a sequence of about 300 pairs (``CORE_PAIRS``) and on the saved sequences
      - yes
-   * - ``mutants``
-     - each one-line RTL mutant in ``dv/mutants/table.tsv`` whose unit is in CI, applied to a copy of the RTL and run against the test named in its row, failing on a survivor without a waiver (``mutants-all`` runs every row)
+   * - ``top-test``, ``top-large-test``
+     - the top-level CI sets of both builds
      - yes
-   * - ``top-test``
-     - the top-level CI set in two runs, ``top-test-a`` and ``top-test-b``, which ``make -j2`` overlaps
+   * - ``sweep-smoke``
+     - short runs of the model sweeps
+     - yes
+   * - ``mutants``
+     - the 30 mutants
      - yes
    * - ``core-long``
      - 3,000 pairs on each of four seeds, with gather and table latencies of 1 to 3
      - no
-   * - ``top-smoke``, ``top-long``
-     - the smoke test alone, and ``throughput16`` with a 40-job ``random`` run
+   * - ``top-smoke``, ``top-long``, ``top-large-throughput``
+     - the top-level sets above
      - no
-   * - ``core-verilator``, ``top-verilator``
-     - the core and top-level testbenches built with Verilator
+   * - ``core-verilator``, ``top-verilator``, ``coverage``
+     - the core and top-level testbenches built with Verilator, and line and branch coverage
+     - no
+   * - ``formal``
+     - the proofs and their harness simulations
+     - no
+   * - ``sweep-accuracy``, ``sweep-noise``, ``sweep-falsealarm``, ``sweep-calibrate``
+     - the model sweeps
+     - no
+   * - ``mutants-all``
+     - every row of the mutant table, whatever its unit
      - no
    * - ``synth``
      - synthesis of one unit or build with area and timing reports
@@ -164,44 +326,188 @@ Make targets
 Running one test
 ----------------
 
-Every simulation target except ``core-long`` takes ``SEED`` (default 1), and the generated inputs of a seed go into the build folder. For example, you run the PE array test on seed 7 with ``make test-cb-pe SEED=7``, and the core test on 1,000 pairs of seed 3 with ``make core-test SEED=3 CORE_PAIRS=1000``. ``BUILD_DIR`` moves the build folder.
+Every simulation target except ``core-long`` takes ``SEED`` (default 1), and the generated inputs of a seed go into the build folder. For example, you run the PE array test on seed 7 with ``make test-cb-pe SEED=7``, and the core test on 1,000 pairs of seed 3 with ``make core-test SEED=3 CORE_PAIRS=1000``. ``BUILD_DIR`` moves the build folder. The sweeps take ``SWEEP_SEED``, ``SWEEP_THREADS`` and ``SWEEP_FAMILY`` (``ib`` or ``uniform``) instead.
 
-The top-level targets select their tests with the ``+tests=`` plusarg. To run single tests, print the command with ``make -n top-smoke SEED=5`` and run it with ``+tests=NAME,NAME``. ``+random_jobs=N`` and ``+watchdog=CYCLES`` set the size of the random test and the cycle limit of each test.
+The top-level targets select their tests with the ``+tests=`` plusarg. To run single tests, print the command with ``make -n top-smoke SEED=5`` and run it with ``+tests=NAME,NAME``. ``+random_jobs=N`` and ``+watchdog=CYCLES`` set the size of the random test and the cycle limit of each test. ``TOP_BUILD=large`` switches ``top-smoke`` and ``top-verilator`` to the large build.
 
 To start the registers of a unit from random values, set ``SIM_RANDOM_INIT`` as the tool notes in ``tools/`` describe. No target does so by default.
 
-Current results
----------------
+Measured results
+----------------
 
-The runs below were made on the committed design with seed 1.
+The figures below are from the make targets named, at seed 1. The targets are those of the requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - make target
+   * - full decode at N = 512, K = 164, L = 8, decoder cycles
+     - at most 1,500
+     - 579
+     - ``core-test``, ``test-cb-dec``
+   * - slowest fork step over the node classes, decoder cycles
+     - at most 4 cycles
+     - 4
+     - ``test-cb-dec``
+   * - 64 full decodes on the small build at level 4, doorbell to last write response
+     - at most 110,000 cycles
+     - 36,892
+     - ``top-test`` (``throughput``)
+   * - the same at level 16
+     - at most 110,000 cycles
+     - 37,532
+     - ``top-long``
+   * - 256 full decodes on the large build at level 4 and 16
+     - at most 110,000 cycles
+     - 37,040 and 38,112
+     - ``top-large-throughput``
+   * - noise-only decodes, mean share of a full decode
+     - at most 40 %
+     - 81 % (the testbench's images mostly disable the checkpoints)
+     - ``core-test``
+   * - the same, estimated in the model with the committed sets and calibrated thresholds
+     - at most 40 %
+     - 68 % to 82 %
+     - ``sweep-noise``
+   * - agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum)
+     - 500 of 500 frames
+     - 500 of 500
+     - ``model-agree``
+   * - RTL line and branch coverage, both builds
+     - 90 %
+     - 97.4 % of lines, 97.2 % of branches
+     - ``coverage``
+   * - mutants
+     - each killed, proved equivalent or waived (at most two)
+     - 25 killed, 2 proved equivalent, 2 waived, 1 survivor
+     - ``mutants``
+
+The time outside the decoder is 7 cycles a pair on each core in the small build, and 9 (level 4) or 16 (level 16) in the large build. It is the time per pair on each core less the mean decoder count, which is the only part of a pair's time that the record shows.
+
+``make coverage`` gave the following figures over the 20 small-build and 6 large-build runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - branches hit
+   * - ``cb_core``
+     - 81/81 (100.0 %)
+     - 31/31 (100.0 %)
+   * - ``cb_csr``
+     - 194/195 (99.5 %)
+     - 87/88 (98.9 %)
+   * - ``cb_llr_in``
+     - 149/149 (100.0 %)
+     - 59/59 (100.0 %)
+   * - ``cb_out``
+     - 130/133 (97.7 %)
+     - 50/51 (98.0 %)
+   * - ``cb_path``
+     - 845/858 (98.5 %)
+     - 273/288 (94.8 %)
+   * - ``cb_pe``
+     - 128/133 (96.2 %)
+     - 50/53 (94.3 %)
+   * - ``cb_plan``
+     - 266/291 (91.4 %)
+     - 88/93 (94.6 %)
+   * - ``cb_quant``
+     - 194/195 (99.5 %)
+     - 85/86 (98.8 %)
+   * - ``cb_rrec``
+     - 152/169 (89.9 %)
+     - 59/59 (100.0 %)
+   * - ``cb_sched``
+     - 323/327 (98.8 %)
+     - 120/121 (99.2 %)
+   * - ``cb_tbl``
+     - 184/186 (98.9 %)
+     - 68/69 (98.6 %)
+   * - shared wrappers
+     - 22/22 (100.0 %)
+     - 13/13 (100.0 %)
+   * - all units
+     - 2668/2739 (97.4 %)
+     - 983/1011 (97.2 %)
+
+``make sweep-accuracy SWEEP_FRAMES=3000`` gave the following gaps to floating-point CA-SCL at 1 % block error, with 3,000 frames a point rather than 20,000. The 4-bit target (0.3 dB) is met for 2 of the 6 codes and the 3-bit target (0.7 dB) for 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - A
+     - 4-bit gap (dB)
+     - 3-bit gap (dB)
+   * - 2
+     - 12
+     - 0.35
+     - 1.11
+   * - 2
+     - 140
+     - 0.19
+     - 0.58
+   * - 4
+     - 12
+     - 0.30
+     - 1.56
+   * - 4
+     - 140
+     - 0.17
+     - 0.83
+   * - 8
+     - 12
+     - 0.44
+     - 1.56
+   * - 8
+     - 140
+     - 0.31
+     - 1.66
+
+``make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`` gave no false alarm for the floating-point decoder on any of the six codes and at most one for the bit-exact model (3-bit sets at level 8, A = 12), so the ratio that the target names is undefined at that count.
+
+The proofs gave the following run times with ``make -j4 formal`` on an 8-core machine. ``sort-paths2`` took 1 s, ``sort-paths4`` 21 s, ``rob-prove`` 228 s and ``tbl-prove`` 186 s, and the three cover runs reached a full sorted list with a tie, a full reorder buffer that wraps, a load started with every snapshot slot held, and two releases in the cycle of a take.
+
+Runs after the last timing changes
+----------------------------------
+
+The coverage, mutant and large-build throughput figures above were measured before the last timing changes of ``cb_tbl`` (the registered CRC term) and ``cb_sched_stage`` (the tree-added doorbell check). The runs below were made after them, with seed 1. Neither change touches the units of the sorter and reorder buffer proofs.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - outcome
-   * - ``make rom lint elab``
-     - pass, both builds
-   * - the model, generator, table and unit targets of ``make test``
+   * - ``make top-test``
+     - 20 of 20 tests pass, 36,892 cycles for the 64 decodes
+   * - ``make top-large-test``
+     - 6 of 6 tests pass
+   * - ``make test-cb-sched-small test-cb-sched-large``
      - pass
-   * - ``make core-test``, ``make core-saved``
-     - pass, worst full decode 579 cycles
-   * - ``make top-test-b``
-     - 9 of 9 tests pass
-   * - ``make top-test-a``
-     - 11 of 11 tests pass
-   * - ``make top-long``
+   * - the six ``test-fv-*`` targets
      - pass
-   * - ``make mutants``, ``make core-long``, ``make core-verilator``, ``make top-verilator``
-     - not run
+   * - ``make formal-tbl-prove formal-tbl-cover``
+     - proved by k-induction at depth 3 in 198 s, every cover reached
+   * - ``make sweep-smoke``
+     - pass
+   * - ``make sweep-falsealarm SWEEP_ALARM_FRAMES=30000``
+     - the figures given above
+
+``rom``, ``format``, ``lint``, ``elab``, the other unit, core and model targets, ``mutants``, ``coverage`` and ``top-large-throughput`` have not been run since.
 
 Not yet verified
 ----------------
 
-* The large build is checked by ``lint``, ``elab`` and the unit tests of ``cb_llr_in`` and ``cb_sched``, but no testbench runs ``cb_top`` with four cores. The target of 256 decodes in 110,000 cycles is therefore not measured.
-* Core drain, job abort and the job deadline are not built, so ``CORE_ONLINE``, ``ABORT``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, and the aborted and skipped statuses never occur.
-* The accuracy targets (block error rate against the floating-point decoder over 20,000 frames a point), the false-alarm rate over 200,000 noise-only decodes and RTL agreement on 2,000 frames per point have no make target yet.
-* The early-termination share on noise-only candidates is printed by ``core-test`` but not checked. At seed 1 it is 81 % of a full decode, with the testbench's table images, which mostly disable the checkpoints. A measurement with the committed sets has not been made.
-* ``model-agree`` compares at L = 1 on repetition codes and PBCH only, because the py3gpp decoder works at N = 512 without pre-freezing. The list decoders of both models are compared with no outside implementation.
-* The mutants of ``cb_csr``, ``cb_tbl`` and ``cb_top`` are run only by ``mutants-all``, not by the ``mutants`` target of CI.
-* There are no coverage or formal targets, no run from random initial state in CI, no simulation of a synthesized netlist and no layout or equivalence check.
+* Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* The early-termination target is missed (81 % in simulation, 68 % to 82 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
+* The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
+* The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.
+* The RTL has not been compared with the model on 2,000 frames of each accuracy point. ``make core-long`` compares about 12,000 random pairs.
+* The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation.
+* ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
+* No target runs from random initial state. The plain synthesis report of the small build is still negative, the large build has not been synthesized again since the path-unit change, and no layout, equivalence check or netlist simulation has been run.
