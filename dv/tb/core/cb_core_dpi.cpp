@@ -36,6 +36,9 @@ struct Pair {
   int number;
   cbm_result_t expected;
   int rnti_value;
+  bool sent = false;
+  int sent_rnti = 0;
+  std::vector<uint8_t> sent_payload;
 };
 
 struct Command {
@@ -44,6 +47,13 @@ struct Command {
   std::vector<uint8_t> data;
   int units = 0;
   int pair = -1;
+};
+
+struct Sent {
+  int frames = 0;
+  int mismatches = 0;
+  int model_errors = 0;
+  int core_errors = 0;
 };
 
 struct Stats {
@@ -62,6 +72,7 @@ int g_checked = 0;
 std::map<std::string, Stats> g_cycles;
 std::map<std::string, int> g_statuses;
 std::map<std::string, int> g_coverage;
+std::map<std::string, Sent> g_sent;
 
 const char *kStatusNames[] = {"ok", "crc-fail", "early-term", "invalid", "no-table", "aborted", "skipped"};
 
@@ -95,6 +106,14 @@ void expect(Pair &pair, uint8_t bank[][CBM_IMAGE_BYTES], int8_t slot[][kSlotUnit
   std::snprintf(key, sizeof(key), "N=%d %s L=%d %d-bit", 1 << n_log2, mode_names[mode],
                 list_sizes[pair.list_code], width);
   if (pair.expected.status != CBM_STATUS_NO_TABLE) g_coverage[key]++;
+}
+
+// A block error is a failed decode, the wrong RNTI or a wrong payload bit
+bool block_error(const Pair &pair, int status, int rnti_index, const uint8_t *bits) {
+  if (status != CBM_STATUS_OK || rnti_index != pair.sent_rnti) return true;
+  for (int j = 0; j < pair.a_len; j++)
+    if (bits[j] != pair.sent_payload[j]) return true;
+  return false;
 }
 
 void describe(const Pair &pair) {
@@ -163,6 +182,27 @@ int cbm_tb_open(const char *path) {
       expect(pair, bank, slot);
       command.pair = pair.number;
       g_pairs.push_back(pair);
+    } else if (word == "truth") {
+      // Payload and RNTI index that were sent, for the block-error count
+      std::string bits;
+      if (g_pairs.empty()) {
+        std::printf("cbm_tb: truth line before any pair\n");
+        return -1;
+      }
+      Pair &pair = g_pairs.back();
+      words >> pair.sent_rnti >> bits;
+      pair.sent = true;
+      for (char bit : bits) pair.sent_payload.push_back(bit == '1');
+      if (static_cast<int>(pair.sent_payload.size()) != pair.a_len) {
+        std::printf("cbm_tb: pair %d has %zu sent bits for A=%d\n", pair.number,
+                    pair.sent_payload.size(), pair.a_len);
+        return -1;
+      }
+      Sent &sent = g_sent[pair.kind];
+      sent.frames++;
+      if (block_error(pair, pair.expected.status, pair.expected.rnti_index, pair.expected.payload))
+        sent.model_errors++;
+      continue;
     } else if (word == "wait") {
       command.kind = kWait;
     } else {
@@ -250,6 +290,13 @@ int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int met
             metric == want.metric && set == want_set && generation == want_generation && payload_ok;
   g_checked++;
   g_statuses[kStatusNames[want.status]]++;
+  if (pair.sent) {
+    uint8_t bits[CBM_MAX_A];
+    for (int j = 0; j < CBM_MAX_A; j++) bits[j] = (payload[j / 32] >> (j % 32)) & 1;
+    Sent &sent = g_sent[pair.kind];
+    if (block_error(pair, status, rnti_index, bits)) sent.core_errors++;
+    if (!ok) sent.mismatches++;
+  }
 
   // Cycle statistics of decoded pairs
   if (want.status <= CBM_STATUS_EARLY_TERM) {
@@ -284,6 +331,12 @@ int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int met
 
 int cbm_tb_summary(int budget) {
   std::printf("cbm_tb: %d results checked, %d mismatches\n", g_checked, g_failures);
+  for (const auto &entry : g_sent) {
+    const Sent &sent = entry.second;
+    std::printf("cbm_tb: %s: %d frames, %d mismatches, block errors model %d (%.2f%%), core %d\n",
+                entry.first.c_str(), sent.frames, sent.mismatches, sent.model_errors,
+                100.0 * sent.model_errors / sent.frames, sent.core_errors);
+  }
   std::printf("cbm_tb: statuses:");
   for (const auto &entry : g_statuses) std::printf(" %s %d", entry.first.c_str(), entry.second);
   std::printf("\n");

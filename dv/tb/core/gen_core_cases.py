@@ -22,6 +22,9 @@ NUM_BANKS = 20
 LEVELS = (1, 2, 4, 8, 16)
 DCI_SIZES = (1, 11, 12, 20, 23, 24, 31, 39, 40, 41, 57, 64, 70, 84, 99, 100, 120, 139, 140)
 KINDS = ("clean", "noisy", "noise", "zero", "saturated", "random")
+IMAGES = REPO / "tables" / "images"
+LLR_SCALE = 8.0
+ACCURACY_RNTIS = (0x4601, 0x1234, 0xFFFF, 0x0001)
 
 
 def random_image(rng, three_bit):
@@ -76,6 +79,9 @@ class Writer:
                   level.bit_length() - 1, first_unit, slot, len(rntis), *words,
                   int(forced is not None), forced or 0, kind)
         self.pairs += 1
+
+    def truth(self, rnti_index, payload):
+        self.line("truth", rnti_index, "".join(str(int(bit)) for bit in payload))
 
     def wait(self):
         self.line("wait")
@@ -179,13 +185,97 @@ def random_snapshot(rng, writer, generation, budget=False):
     writer.snapshot(generation, set_valid, banks, boundaries)
 
 
+def accuracy_point(text):
+    """Parse AL/A/bits/Es-N0 such as 8/140/4/-2.32"""
+    fields = text.split("/")
+    if len(fields) != 4:
+        raise argparse.ArgumentTypeError(f"{text}: expected AL/A/bits/Es-N0")
+    level, a, bits, es_n0 = int(fields[0]), int(fields[1]), int(fields[2]), float(fields[3])
+    if level not in LEVELS or bits not in (3, 4) or max(a, 12) + 24 > 108 * level:
+        raise argparse.ArgumentTypeError(f"{text}: no such code or index width")
+    return level, a, bits, es_n0
+
+
+def point_name(point):
+    level, a, bits, _ = point
+    return f"al{level}_a{a}_ib{bits}"
+
+
+def load_family(writer, bits, generation):
+    """Load the information-bottleneck family and let the core choose the set"""
+    writer.wait()
+    for number in range(16):
+        data = (IMAGES / f"ib{bits}_{number:02d}.bin").read_bytes()
+        if len(data) != 1024:
+            raise SystemExit(f"gen_core_cases: ib{bits}_{number:02d}.bin is {len(data)} bytes")
+        writer.bank(number, data)
+    boundaries = [int(word) for word in (IMAGES / "boundaries.txt").read_text().split()]
+    if len(boundaries) != 15:
+        raise SystemExit("gen_core_cases: boundaries.txt must hold 15 codes")
+    writer.snapshot(generation, 0xFFFF, list(range(16)), boundaries)
+
+
+def write_accuracy(seed, writer, point, frames, slot):
+    """AWGN frames of one code at one Es/N0, decoded at L = 8"""
+    level, a, bits, es_n0 = point
+
+    # Seed each point on its own, so that a short run is the start of a long one
+    rng = np.random.default_rng((seed, level, a, bits))
+    per_slot = SLOT_UNITS // level
+    written = 0
+    while written < frames:
+        slot ^= 1
+        count = min(per_slot, frames - written)
+        fill = []
+        sent = []
+        for _ in range(count):
+            payload = rng.integers(0, 2, a)
+            rnti_index = int(rng.integers(0, len(ACCURACY_RNTIS)))
+            bits_sent = cb_frames.encode(payload, ACCURACY_RNTIS[rnti_index], level)
+            llrs = cb_frames.qpsk_awgn_llrs(bits_sent, es_n0, rng)
+            fill.extend(int(v) for v in cb_frames.to_int8(llrs, LLR_SCALE))
+            sent.append((rnti_index, payload))
+        writer.slot(slot, fill)
+        for cand, (rnti_index, payload) in enumerate(sent):
+            writer.pair(cand, 0, 8, False, a, level, cand * level, slot, ACCURACY_RNTIS, None,
+                        point_name(point))
+            writer.truth(rnti_index, payload)
+        written += count
+    return slot
+
+
+def accuracy_cases(args):
+    with open(args.output, "w", encoding="ascii") as handle:
+        writer = Writer(handle)
+        slot = 1
+        family = None
+        generation = 0
+        for point in args.accuracy:
+            level, a, bits, es_n0 = point
+            if bits != family:
+                family = bits
+                generation += 1
+                load_family(writer, bits, generation)
+            print(f"gen_core_cases: {point_name(point)} at Es/N0 {es_n0:.2f} dB, {args.pairs} frames",
+                  flush=True)
+            slot = write_accuracy(args.seed, writer, point, args.pairs, slot)
+        writer.wait()
+    print(f"gen_core_cases: {writer.pairs} frames written to {args.output}", flush=True)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--pairs", type=int, default=300)
     parser.add_argument("--budget-pairs", type=int, default=24, help="N = 512, K = 164, L = 8")
+    parser.add_argument("--accuracy", type=accuracy_point, nargs="+", metavar="AL/A/BITS/ESN0",
+                        help="AWGN frames of accuracy points, --pairs each, instead of random pairs")
     parser.add_argument("--output", required=True)
     args = parser.parse_args(argv)
+
+    if args.accuracy:
+        accuracy_cases(args)
+        return 0
 
     rng = np.random.default_rng(args.seed)
     images = bank_images(rng)

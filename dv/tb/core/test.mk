@@ -56,4 +56,79 @@ core-verilator: $(call core_cases,$(SEED),$(CORE_PAIRS))
 	$(CORE_BUILD)/verilator/cb_core_tb +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) \
 	  +budget=$(CORE_BUDGET) +verilator+seed+$(SEED)
 
-TESTS += core-test core-saved
+# AWGN frames at the accuracy points, compared with the model
+CORE_AGREE_BUILD := $(CORE_BUILD)/agree
+CORE_AGREE_FRAMES ?= 2000
+CORE_AGREE_SMOKE_FRAMES ?= 50
+CORE_AGREE_SEED ?= 1
+CORE_AGREE_JOBS ?= $(shell nproc)
+
+# AL/A/index bits/Es-N0 in dB. Each Es/N0 is the bit-exact model's 1% block-error point for
+# that code and index width, taken as the float decoder's 1% point from the sweeps plus the
+# measured gap.
+CORE_AGREE_POINTS := \
+  2/12/4/-3.00 2/140/4/4.90 4/12/4/-6.21 4/140/4/0.79 8/12/4/-9.19 8/140/4/-2.32 \
+  2/12/3/-2.24 2/140/3/5.29 4/12/3/-4.95 4/140/3/1.45 8/12/3/-8.07 8/140/3/-0.97
+
+agree_word = $(word $(2),$(subst /, ,$(1)))
+agree_name = al$(call agree_word,$(1),1)_a$(call agree_word,$(1),2)_ib$(call agree_word,$(1),3)
+
+# Generate and simulate one case file, keeping the exit status in its log: name, frames, points
+define core_agree_rule
+.PHONY: core-agree-run-$(1)
+core-agree-run-$(1):
+	@mkdir -p $(dir $(CORE_AGREE_BUILD)/$(1))
+	@rm -f $(CORE_AGREE_BUILD)/$(1).log
+	@$(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(CORE_AGREE_SEED) --pairs $(2) \
+	  --output $(CORE_AGREE_BUILD)/$(1).txt --accuracy $(3)
+	@echo "agree: simulating $(1)"
+	@status=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_AGREE_SEED),$(CORE_DPI) \
+	  $(CORE_DPI_FLAGS) +cases=$(CORE_AGREE_BUILD)/$(1).txt +budget=$(CORE_BUDGET)) \
+	  > $(CORE_AGREE_BUILD)/$(1).log 2>&1 || status=$$$$?; \
+	  echo "simulator exit status $$$$status" >> $(CORE_AGREE_BUILD)/$(1).log; \
+	  echo "agree: $(1) finished with exit status $$$$status"
+endef
+
+# One simulation a point for the full run, and one for all points in the short run
+CORE_AGREE_FULL := $(foreach point,$(CORE_AGREE_POINTS),full/$(call agree_name,$(point)))
+$(foreach point,$(CORE_AGREE_POINTS),\
+  $(eval $(call core_agree_rule,full/$(call agree_name,$(point)),$(CORE_AGREE_FRAMES),$(point))))
+$(eval $(call core_agree_rule,smoke,$(CORE_AGREE_SMOKE_FRAMES),$(CORE_AGREE_POINTS)))
+
+# Run the case files, then list each point and fail on a mismatch: frames, case files
+core_agree_run = \
+  status=0; $(MAKE) --no-print-directory -k -j $(CORE_AGREE_JOBS) $(addprefix core-agree-run-,$(2)) \
+    || status=1; \
+  logs="$(addprefix $(CORE_AGREE_BUILD)/,$(addsuffix .log,$(2)))"; \
+  for log in $$logs; do \
+    grep -q '^simulator exit status 0$$' $$log 2>/dev/null && grep -q '^cb_core_tb: PASSED$$' $$log \
+      || { echo "agree: $$log did not pass"; grep -m 20 -A 8 'MISMATCH\|FATAL\|ERROR\|Error' $$log || true; \
+           status=1; }; \
+  done; \
+  printf '%-14s %8s %7s %11s %13s %12s  %s\n' point 'Es/N0 dB' frames mismatches 'model errors' \
+    'core errors' result; \
+  for point in $(CORE_AGREE_POINTS); do \
+    name=$$(echo $$point | awk -F/ '{ printf "al%s_a%s_ib%s", $$1, $$2, $$3 }'); \
+    line=$$(cat $$logs 2>/dev/null | sed -n "s/^cbm_tb: $$name: \([0-9]*\) frames, \([0-9]*\) mismatches, block errors model \([0-9]*\) .*, core \([0-9]*\)$$/\1 \2 \3 \4/p"); \
+    read -r frames mismatches model core <<< "$${line:-- - - -}"; \
+    result=pass; \
+    [ "$$frames" = $(1) ] && [ "$$mismatches" = 0 ] || { result=FAIL; status=1; }; \
+    printf '%-14s %8s %7s %11s %13s %12s  %s\n' $$name $$(basename $$point) $$frames $$mismatches \
+      $$model $$core $$result; \
+  done; \
+  [ $$status = 0 ] || { echo "agree: FAILED, logs in $(CORE_AGREE_BUILD)"; exit 1; }; \
+  echo "agree: every result matches the model"
+
+.PHONY: core-agree core-agree-smoke
+
+# 2,000 frames at each of the 12 accuracy points, about 4 minutes on 8 cores
+core-agree:
+	@echo "test: cb_core against the model at the accuracy points, $(CORE_AGREE_FRAMES) frames each"
+	@$(call core_agree_run,$(CORE_AGREE_FRAMES),$(CORE_AGREE_FULL))
+
+# 50 frames a point, under a minute
+core-agree-smoke:
+	@echo "test: cb_core against the model at the accuracy points, $(CORE_AGREE_SMOKE_FRAMES) frames each"
+	@$(call core_agree_run,$(CORE_AGREE_SMOKE_FRAMES),smoke)
+
+TESTS += core-test core-saved core-agree-smoke
