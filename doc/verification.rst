@@ -292,6 +292,9 @@ Make targets
    * - ``core-test``, ``core-saved``
      - the core testbench on a sequence of about 300 pairs (``CORE_PAIRS``) and on the saved sequences
      - yes
+   * - ``core-agree-smoke``
+     - the core testbench on 50 AWGN frames at each of the 12 accuracy points
+     - yes
    * - ``top-test``, ``top-large-test``
      - the top-level CI sets of both builds
      - yes
@@ -303,6 +306,9 @@ Make targets
      - yes
    * - ``core-long``
      - 3,000 pairs on each of four seeds, with gather and table latencies of 1 to 3
+     - no
+   * - ``core-agree``
+     - 2,000 AWGN frames at each of the 12 accuracy points (levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets), every result compared with the model. It found 0 mismatches in 24,000 frames at seed 1.
      - no
    * - ``top-smoke``, ``top-long``, ``top-large-throughput``
      - the top-level sets above
@@ -507,7 +513,6 @@ Not yet verified
 * The early-termination target is missed (81 % in simulation, 68 % to 82 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.
-* The RTL has not been compared with the model on 2,000 frames of each accuracy point. ``make core-long`` compares about 12,000 random pairs.
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
 * No target runs from random initial state. The plain synthesis report of the small build is still negative, the large build has not been synthesized again since the path-unit change, and no layout, equivalence check or netlist simulation has been run.
