@@ -6,35 +6,36 @@ module cb_path_sort
   import cb_pkg::*;
 #(
     parameter int unsigned NumPaths = MaxL,
+    parameter int unsigned MetricWidth = MetricW,
     localparam int unsigned NumCands = 2 * NumPaths,
     localparam int unsigned SlotW = (NumPaths > 1) ? $clog2(NumPaths) : 1,
     localparam int unsigned CandW = $clog2(NumCands),
     localparam int unsigned CountW = $clog2(NumPaths + 1),
     localparam int unsigned RankW = $clog2(NumCands)
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic [  CountW-1:0]              list_size_i,
-    input  logic                             in_valid_i,
-    input  logic [NumCands-1:0]              cand_valid_i,
-    input  logic [NumCands-1:0][MetricW-1:0] cand_metric_i,
-    output logic                             out_valid_o,
-    output logic [NumPaths-1:0]              out_keep_o,
-    output logic [NumPaths-1:0][  SlotW-1:0] out_parent_o,
-    output logic [NumPaths-1:0]              out_bit_o,
-    output logic [NumPaths-1:0][MetricW-1:0] out_metric_o,
-    output logic [  CountW-1:0]              out_count_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic [  CountW-1:0]                  list_size_i,
+    input  logic                                 in_valid_i,
+    input  logic [NumCands-1:0]                  cand_valid_i,
+    input  logic [NumCands-1:0][MetricWidth-1:0] cand_metric_i,
+    output logic                                 out_valid_o,
+    output logic [NumPaths-1:0]                  out_keep_o,
+    output logic [NumPaths-1:0][      SlotW-1:0] out_parent_o,
+    output logic [NumPaths-1:0]                  out_bit_o,
+    output logic [NumPaths-1:0][MetricWidth-1:0] out_metric_o,
+    output logic [  CountW-1:0]                  out_count_o
 );
 
   logic stage_valid_q;
   logic [NumCands-1:0] stage_cand_valid_q;
-  logic [NumCands-1:0][MetricW-1:0] stage_metric_q;
+  logic [NumCands-1:0][MetricWidth-1:0] stage_metric_q;
   logic [CountW-1:0] stage_list_size_q;
   logic [NumCands-1:0][NumCands-1:0] beats_d, beats_q;
   logic [NumCands-1:0][RankW:0] rank;
   logic [NumPaths-1:0] keep_d;
   logic [NumPaths-1:0][CandW-1:0] pick_d;
-  logic [NumPaths-1:0][MetricW-1:0] metric_d;
+  logic [NumPaths-1:0][MetricWidth-1:0] metric_d;
   logic [CountW-1:0] count_d;
 
   // Compare every pair of candidates
@@ -135,7 +136,7 @@ module cb_path_sort
 `ifndef CB_ASSERT_OFF
   // Check the kept list against the candidates it came from
   logic [NumCands-1:0] check_valid_q;
-  logic [NumCands-1:0][MetricW-1:0] check_metric_q;
+  logic [NumCands-1:0][MetricWidth-1:0] check_metric_q;
   logic [CountW-1:0] check_list_size_q;
   logic kept_ok;
 
@@ -148,8 +149,8 @@ module cb_path_sort
   end
 
   function automatic logic goes_ahead(
-      input logic [MetricW-1:0] metric_a, input logic [CandW-1:0] index_a,
-      input logic [MetricW-1:0] metric_b, input logic [CandW-1:0] index_b);
+      input logic [MetricWidth-1:0] metric_a, input logic [CandW-1:0] index_a,
+      input logic [MetricWidth-1:0] metric_b, input logic [CandW-1:0] index_b);
     return (metric_a < metric_b) || (metric_a == metric_b && index_a < index_b);
   endfunction
 
