@@ -6,31 +6,33 @@ module cb_path_sort_fv
   import cb_pkg::*;
 #(
     parameter int unsigned NumPaths = 2,
+    parameter int unsigned MetricWidth = MetricW,
     localparam int unsigned NumCands = 2 * NumPaths,
     localparam int unsigned SlotW = (NumPaths > 1) ? $clog2(NumPaths) : 1,
     localparam int unsigned CandW = $clog2(NumCands),
     localparam int unsigned CountW = $clog2(NumPaths + 1)
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic [  CountW-1:0]              list_size_i,
-    input logic                             in_valid_i,
-    input logic [NumCands-1:0]              cand_valid_i,
-    input logic [NumCands-1:0][MetricW-1:0] cand_metric_i
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic [  CountW-1:0]                  list_size_i,
+    input logic                                 in_valid_i,
+    input logic [NumCands-1:0]                  cand_valid_i,
+    input logic [NumCands-1:0][MetricWidth-1:0] cand_metric_i
 );
 
   localparam int unsigned Latency = 2;
 
-  logic                             out_valid;
-  logic [NumPaths-1:0]              out_keep;
-  logic [NumPaths-1:0][  SlotW-1:0] out_parent;
-  logic [NumPaths-1:0]              out_bit;
-  logic [NumPaths-1:0][MetricW-1:0] out_metric;
-  logic [  CountW-1:0]              out_count;
-  logic [NumPaths-1:0][  CandW-1:0] out_index;
+  logic                                 out_valid;
+  logic [NumPaths-1:0]                  out_keep;
+  logic [NumPaths-1:0][      SlotW-1:0] out_parent;
+  logic [NumPaths-1:0]                  out_bit;
+  logic [NumPaths-1:0][MetricWidth-1:0] out_metric;
+  logic [  CountW-1:0]                  out_count;
+  logic [NumPaths-1:0][      CandW-1:0] out_index;
 
   cb_path_sort #(
-      .NumPaths(NumPaths)
+      .NumPaths   (NumPaths),
+      .MetricWidth(MetricWidth)
   ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -57,8 +59,8 @@ module cb_path_sort_fv
 
   // Order candidates by metric, then by 2p + b
   function automatic logic goes_ahead(
-      input logic [MetricW-1:0] metric_a, input logic [CandW-1:0] index_a,
-      input logic [MetricW-1:0] metric_b, input logic [CandW-1:0] index_b);
+      input logic [MetricWidth-1:0] metric_a, input logic [CandW-1:0] index_a,
+      input logic [MetricWidth-1:0] metric_b, input logic [CandW-1:0] index_b);
     return {metric_a, index_a} < {metric_b, index_b};
   endfunction
 
@@ -85,9 +87,9 @@ module cb_path_sort_fv
 
   // Every kept slot names a valid candidate and carries its metric
   function automatic logic kept_valid(
-      input logic [NumCands-1:0] valid, input logic [NumCands-1:0][MetricW-1:0] metric,
+      input logic [NumCands-1:0] valid, input logic [NumCands-1:0][MetricWidth-1:0] metric,
       input logic [NumPaths-1:0] keep, input logic [NumPaths-1:0][CandW-1:0] index,
-      input logic [NumPaths-1:0][MetricW-1:0] kept_metric);
+      input logic [NumPaths-1:0][MetricWidth-1:0] kept_metric);
     logic ok;
     ok = 1'b1;
     for (int unsigned slot = 0; slot < NumPaths; slot++) begin
@@ -112,7 +114,7 @@ module cb_path_sort_fv
   endfunction
 
   // Kept slots go in strict order
-  function automatic logic kept_ordered(input logic [NumCands-1:0][MetricW-1:0] metric,
+  function automatic logic kept_ordered(input logic [NumCands-1:0][MetricWidth-1:0] metric,
                                         input logic [NumPaths-1:0] keep,
                                         input logic [NumPaths-1:0][CandW-1:0] index);
     logic ok;
@@ -129,7 +131,7 @@ module cb_path_sort_fv
 
   // No dropped candidate goes ahead of a kept one
   function automatic logic best_kept(
-      input logic [NumCands-1:0] valid, input logic [NumCands-1:0][MetricW-1:0] metric,
+      input logic [NumCands-1:0] valid, input logic [NumCands-1:0][MetricWidth-1:0] metric,
       input logic [NumPaths-1:0] keep, input logic [NumPaths-1:0][CandW-1:0] index);
     logic [NumCands-1:0] taken;
     logic ok;
@@ -150,10 +152,25 @@ module cb_path_sort_fv
     return ok;
   endfunction
 
+  // Pairwise order of the compare stage, row i marking the candidates ahead of i
+  function automatic logic [NumCands-1:0][NumCands-1:0] expected_beats(
+      input logic [NumCands-1:0] valid, input logic [NumCands-1:0][MetricWidth-1:0] metric);
+    logic [NumCands-1:0][NumCands-1:0] beats;
+    beats = '0;
+    for (int unsigned i = 0; i < NumCands; i++) begin
+      for (int unsigned j = 0; j < NumCands; j++) begin
+        if (i != j && valid[j]) begin
+          beats[i][j] = !valid[i] || goes_ahead(metric[j], CandW'(j), metric[i], CandW'(i));
+        end
+      end
+    end
+    return beats;
+  endfunction
+
   // Delay the candidates to the output
   logic [Latency-1:0] shadow_valid_q;
   logic [Latency-1:0][NumCands-1:0] shadow_cand_valid_q;
-  logic [Latency-1:0][NumCands-1:0][MetricW-1:0] shadow_metric_q;
+  logic [Latency-1:0][NumCands-1:0][MetricWidth-1:0] shadow_metric_q;
   logic [Latency-1:0][CountW-1:0] shadow_list_size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,7 +197,7 @@ module cb_path_sort_fv
   end
 
   logic [NumCands-1:0] check_valid;
-  logic [NumCands-1:0][MetricW-1:0] check_metric;
+  logic [NumCands-1:0][MetricWidth-1:0] check_metric;
   logic [CountW-1:0] check_list_size;
 
   assign check_valid = shadow_cand_valid_q[Latency-1];
@@ -228,6 +245,21 @@ module cb_path_sort_fv
   fv_best_kept :
   assert property (@(posedge clk_i) !rst_ni || !out_valid || best_kept(
       check_valid, check_metric, out_keep, out_index
+  ));
+
+  // Tie the compare stage to the delayed candidates
+  // These keep the induction step away from stage states that no input can reach, such as a
+  // pairwise order that is not an order.
+  fv_inv_stage_valid :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.stage_valid_q == shadow_valid_q[0]);
+  fv_inv_stage_cands :
+  assert property (@(posedge clk_i) !rst_ni || !shadow_valid_q[0] || (
+      u_dut.stage_cand_valid_q == shadow_cand_valid_q[0] &&
+      u_dut.stage_metric_q == shadow_metric_q[0] &&
+      u_dut.stage_list_size_q == shadow_list_size_q[0]));
+  fv_inv_stage_beats :
+  assert property (@(posedge clk_i) !rst_ni || !shadow_valid_q[0] || u_dut.beats_q == expected_beats(
+      shadow_cand_valid_q[0], shadow_metric_q[0]
   ));
 
 `ifdef FORMAL
