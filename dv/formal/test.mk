@@ -14,10 +14,15 @@ FORMAL_RUN_tbl-prove := tbl cb_tbl prove
 FORMAL_RUN_tbl-cover := tbl cb_tbl cover
 FORMAL_RUNS := sort-paths2 sort-paths4 sort-cover rob-prove rob-cover tbl-prove tbl-cover
 
+# Sorter at NumPaths = 8 and 3-bit metrics, left out of formal because neither run finishes
+FORMAL_RUN_sort-paths8 := sort cb_path_sort paths8
+FORMAL_RUN_sort-paths8-pdr := sort cb_path_sort paths8_pdr
+FORMAL_OPEN := sort-paths8 sort-paths8-pdr
+
 FV_SIMS := test-fv-sort-2 test-fv-sort-4 test-fv-sort-8 test-fv-rob test-fv-rob-large test-fv-tbl
 TESTS += $(FV_SIMS)
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_RUNS)) $(FV_SIMS)
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN)) $(FV_SIMS)
 
 formal: formal-sim $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "formal: $(words $(FORMAL_RUNS)) passed, 0 failed"
@@ -25,7 +30,7 @@ formal: formal-sim $(addprefix formal-,$(FORMAL_RUNS))
 formal-sim: $(FV_SIMS)
 
 # Run one proof and print its mode, depth, result and time
-$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+$(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN)): formal-%:
 	@echo "formal: $* started"
 	@mkdir -p $(FORMAL_BUILD)
 	@command -v $(SBY) >/dev/null || { echo "error: $(SBY) not found on PATH" >&2; exit 1; }
