@@ -56,6 +56,7 @@ module cb_path
 
   logic [7:0][MetricEntryW-1:0] metric_tbl;
   logic [3:0] node_level;
+  logic [MaxL-1:0][PeWidth-1:0] node_lanes;
   logic [MaxL-1:0][PenParts-1:0][PartW-1:0] part_zero;
   logic [MaxL-1:0][PenParts-1:0][PartW-1:0] part_one;
 
@@ -109,6 +110,7 @@ module cb_path
   logic read_valid;
   logic [PathIdxW-1:0] read_slot;
   logic [SegIdxW-1:0] read_seg;
+  logic [SegIdxW-1:0] read_seg_next;
 
   // Fold the 3-bit clamp into a registered copy of the metric table
   // The active table copy only changes at a swap, which comes before start, so the copy is
@@ -143,6 +145,7 @@ module cb_path
       .fork_valid_o        (fork_valid_o),
       .fork_parent_o       (fork_parent_o),
       .node_level_o        (node_level),
+      .node_lanes_o        (node_lanes),
       .part_zero_i         (part_zero),
       .part_one_i          (part_one),
       .sort_size_o         (sort_size),
@@ -186,6 +189,7 @@ module cb_path
       .read_valid_o        (read_valid),
       .read_slot_o         (read_slot),
       .read_seg_o          (read_seg),
+      .read_seg_next_o     (read_seg_next),
       .done_o              (done_o),
       .status_o            (status_o),
       .rnti_idx_o          (rnti_idx_o),
@@ -218,7 +222,7 @@ module cb_path
       .walk_o              (post_walk),
       .early_stop_o        (early_stop),
       .stop_metric_o       (stop_metric),
-      .read_seg_i          (read_seg),
+      .read_seg_next_i     (read_seg_next),
       .bits_valid_o        (bits_valid),
       .bits_base_o         (bits_base),
       .lane_valid_o        (lane_valid),
@@ -232,7 +236,7 @@ module cb_path
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (res_valid_i),
-      .level_i     (node_level),
+      .lane_used_i (node_lanes),
       .metric_tbl_i(metric_tbl),
       .alpha_i     (res_i),
       .part_zero_o (part_zero),
@@ -261,6 +265,7 @@ module cb_path
       .rst_ni        (rst_ni),
       .in_valid_i    (rank_valid),
       .level_i       (node_level),
+      .lane_used_i   (node_lanes),
       .spc_i         (rank_spc),
       .metric_tbl_i  (metric_tbl),
       .alpha_i       (res_i),

@@ -36,6 +36,7 @@ module cb_path_ctrl
     output logic        [      MaxL-1:0][PathIdxW-1:0]                   fork_parent_o,
     // Node penalties
     output logic        [           3:0]                                 node_level_o,
+    output logic        [      MaxL-1:0][ PeWidth-1:0]                   node_lanes_o,
     input  logic        [      MaxL-1:0][PenParts-1:0][       PartW-1:0] part_zero_i,
     input  logic        [      MaxL-1:0][PenParts-1:0][       PartW-1:0] part_one_i,
     // Sorter
@@ -83,6 +84,7 @@ module cb_path_ctrl
     output logic                                                         read_valid_o,
     output logic        [  PathIdxW-1:0]                                 read_slot_o,
     output logic        [   SegIdxW-1:0]                                 read_seg_o,
+    output logic        [   SegIdxW-1:0]                                 read_seg_next_o,
     // Result
     output logic                                                         done_o,
     output status_e                                                      status_o,
@@ -130,6 +132,7 @@ module cb_path_ctrl
   logic lead_step_d, lead_step_q;
   logic rank_wait_q;
   logic [3:0] node_level_q;
+  logic [MaxL-1:0][PeWidth-1:0] node_lanes_d, node_lanes_q;
   logic [7:0] info_next_d, info_next_q;
   logic [3:0] beta_level_d, beta_level_q;
 
@@ -172,8 +175,8 @@ module cb_path_ctrl
   logic [MetricW-1:0] metric_d, metric_q;
   logic [CyclesW-1:0] cycles_q;
   logic counting_q;
-  best_t best_active;
-  best_t best_passing;
+  best_t best_active, best_active_q;
+  best_t best_passing, best_passing_q;
 
   // Take the smallest metric, ties to the lower slot
   function automatic best_t find_best(input logic [MaxL-1:0] eligible,
@@ -229,6 +232,17 @@ module cb_path_ctrl
     for (int b = LogMaxN - 1; b >= 0; b--) begin
       if (offset_next[b]) begin
         first_g_level = 4'(b);
+      end
+    end
+  end
+
+  // Decode the lanes of the node for each path
+  // Every path takes its own registered copy of the lane mask, because a single level register
+  // had to drive all lanes of the order and penalty units through deep buffer trees.
+  always_comb begin
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      for (int unsigned i = 0; i < PeWidth; i++) begin
+        node_lanes_d[p][i] = (i >> level) == 0;
       end
     end
   end
@@ -431,13 +445,13 @@ module cb_path_ctrl
       StSelect: begin
         read_clear_o = 1'b1;
         read_seg_d   = '0;
-        if (best_passing.found) begin
-          winner_d = best_passing.slot;
-          metric_d = best_passing.metric;
+        if (best_passing_q.found) begin
+          winner_d = best_passing_q.slot;
+          metric_d = best_passing_q.metric;
           status_d = STATUS_OK;
         end else begin
-          winner_d = best_active.slot;
-          metric_d = best_active.metric;
+          winner_d = best_active_q.slot;
+          metric_d = best_active_q.metric;
           status_d = STATUS_CRC_FAIL;
         end
         rnti_idx_d = RntiIdxNone;
@@ -570,6 +584,7 @@ module cb_path_ctrl
   assign best_passing_found_o = best_passing.found;
   assign read_slot_o = winner_q;
   assign read_seg_o = read_seg_q;
+  assign read_seg_next_o = read_seg_d;
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -588,6 +603,7 @@ module cb_path_ctrl
       lead_step_q <= 1'b0;
       rank_wait_q <= 1'b0;
       node_level_q <= '0;
+      node_lanes_q <= {MaxL{PeWidth'(1)}};
       info_next_q <= '0;
       beta_level_q <= '0;
       active_q <= '0;
@@ -611,6 +627,7 @@ module cb_path_ctrl
       zero_part_valid_q <= res_node_q;
       step_q <= step_d;
       node_level_q <= level;
+      node_lanes_q <= node_lanes_d;
       step_last_q <= step_last_d;
       lead_step_q <= lead_step_d;
       info_next_q <= info_next_d;
@@ -651,6 +668,14 @@ module cb_path_ctrl
     end
   end
 
+  // Register the best paths for the final choice
+  // The metrics, slots and CRC flags do not change in the last drain cycle, so the choice
+  // can use the values of that cycle and keep the 8-way compare off the result registers.
+  always_ff @(posedge clk_i) begin
+    best_active_q  <= best_active;
+    best_passing_q <= best_passing;
+  end
+
   always_ff @(posedge clk_i) begin
     pm_q <= pm_d;
     beta_q <= beta_d;
@@ -669,6 +694,7 @@ module cb_path_ctrl
   assign op_chunk_o = op_chunk_q;
   assign path_active_o = active_q;
   assign node_level_o = node_level_q;
+  assign node_lanes_o = node_lanes_q;
   assign rank_spc_o = node_i.cls == NODE_SPC;
   assign sort_size_o = list_count_q;
   assign sort_valid_o = sort_go_q;
@@ -719,6 +745,9 @@ module cb_path_ctrl
              state_q == StResult && node_i.cls != NODE_RATE0 |-> level <= 4'(PosW))
   `CB_ASSERT(ctrl_list_size, start_i |-> list_size_i != LIST_NONE)
   `CB_ASSERT(ctrl_node_level_settled, state_q == StResult |-> node_level_q == level)
+  `CB_ASSERT(
+      ctrl_best_settled,
+      state_q == StSelect |-> best_active_q === best_active && best_passing_q === best_passing)
   `CB_ASSERT(ctrl_done_pulse, done_o |=> !done_o && !busy_o)
   `CB_ASSERT(ctrl_nodes_present, start_i |-> num_nodes_i != '0)
 `endif

@@ -12,25 +12,17 @@ module cb_path_pen
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          valid_i,
-    input  logic [     3:0]                               level_i,
+    input  logic [MaxL-1:0][     PeWidth-1:0]             lane_used_i,
     input  logic [     7:0][MetricEntryW-1:0]             metric_tbl_i,
     input  logic [MaxL-1:0][     PeWidth-1:0][IndexW-1:0] alpha_i,
     output logic [MaxL-1:0][       Parts-1:0][ PartW-1:0] part_zero_o,
     output logic [MaxL-1:0][       Parts-1:0][ PartW-1:0] part_one_o
 );
 
-  logic [PeWidth-1:0] lane_used;
   logic [MaxL-1:0][PeWidth-1:0][MetricEntryW-1:0] cost_zero;
   logic [MaxL-1:0][PeWidth-1:0][MetricEntryW-1:0] cost_one;
   logic [MaxL-1:0][Parts-1:0][PartW-1:0] part_zero_d;
   logic [MaxL-1:0][Parts-1:0][PartW-1:0] part_one_d;
-
-  // Take the lanes that the node covers
-  always_comb begin
-    for (int unsigned i = 0; i < PeWidth; i++) begin
-      lane_used[i] = (level_i >= 4'($clog2(PeWidth))) || ((i >> level_i) == 0);
-    end
-  end
 
   // Look up the cost of deciding against each index
   always_comb begin
@@ -39,7 +31,7 @@ module cb_path_pen
     for (int unsigned p = 0; p < MaxL; p++) begin
       for (int unsigned i = 0; i < PeWidth; i++) begin
         mag = alpha_i[p][i][MagW-1:0];
-        cost = lane_used[i] ? metric_tbl_i[mag] : '0;
+        cost = lane_used_i[p][i] ? metric_tbl_i[mag] : '0;
         cost_zero[p][i] = alpha_i[p][i][IndexW-1] ? cost : '0;
         cost_one[p][i] = alpha_i[p][i][IndexW-1] ? '0 : cost;
       end

@@ -34,7 +34,7 @@ module cb_path_post
     output logic                                          early_stop_o,
     output logic        [       MetricW-1:0]              stop_metric_o,
     // Payload readout window
-    input  logic        [       SegIdxW-1:0]              read_seg_i,
+    input  logic        [       SegIdxW-1:0]              read_seg_next_i,
     // CRC and decoded bits
     output logic                                          bits_valid_o,
     output logic        [               7:0]              bits_base_o,
@@ -70,7 +70,9 @@ module cb_path_post
   logic early_stop_d, early_stop_q;
   logic [MetricW-1:0] stop_metric_d, stop_metric_q;
   logic [MaxL-1:0][PeWidth-1:0] info_bits;
-  logic [7:0] window_base;
+  logic [7:0] next_base;
+  logic [7:0] window_base_d, window_base_q;
+  info_t [Lanes-1:0] lane_info_d, lane_info_q;
   logic [MetricW-1:0] threshold;
   logic best_found_q;
   logic [MetricW-1:0] best_metric_q;
@@ -150,13 +152,17 @@ module cb_path_post
     end
   end
 
-  // Read the info map at the window base
-  assign window_base = (post_q == PostBits) ? base_q + 8'({window_q, LaneLog'(0)}) :
-      8'({read_seg_i, LaneLog'(0)});
+  // Read the info map at the next window base
+  // The lookup is registered because the block select and the CRC update behind it do not
+  // fit one clock. This relies on the info map changing only at a plan swap, while the path
+  // unit is idle.
+  assign next_base = commit_i ? commit_base_i : base_q;
+  assign window_base_d = (post_d == PostBits) ? next_base + 8'({window_d, LaneLog'(0)}) :
+      8'({read_seg_next_i, LaneLog'(0)});
 
   always_comb begin
     logic [7:0] block;
-    block = window_base >> LaneLog;
+    block = window_base_d >> LaneLog;
     for (int unsigned q = 0; q < 2 * Lanes; q++) begin
       block_info[q] = '0;
       for (int unsigned b = 0; b < NumBlocks; b++) begin
@@ -166,18 +172,20 @@ module cb_path_post
       end
     end
     for (int unsigned q = 0; q < Lanes; q++) begin
-      lane_info_o[q] = block_info[32'(window_base[LaneLog-1:0])+q];
+      lane_info_d[q] = block_info[32'(window_base_d[LaneLog-1:0])+q];
     end
   end
 
   // Find the info bits of the node in each path's decisions
+  // Every decision of a repetition node equals its one info bit, so bit 0 is taken instead
+  // of shifting the transform by the node size, which kept the level on the CRC path.
   always_comb begin
     logic [PeWidth-1:0] leaf_bits;
     for (int unsigned p = 0; p < MaxL; p++) begin
       leaf_bits = polar_transform(beta_i[p]);
       unique case (cls_q)
         NODE_SPC: info_bits[p] = leaf_bits >> 1;
-        NODE_REP: info_bits[p] = leaf_bits >> ((1 << level_q) - 1);
+        NODE_REP: info_bits[p] = PeWidth'(beta_i[p][0]);
         default:  info_bits[p] = leaf_bits;
       endcase
       lane_bit_o[p] = Lanes'(info_bits[p] >> {window_q, LaneLog'(0)});
@@ -187,7 +195,7 @@ module cb_path_post
         lane_valid_o[q] = {window_q, LaneLog'(0)} + (WindowW + LaneLog)'(q) <
             (WindowW + LaneLog)'(count_q);
       end else begin
-        lane_valid_o[q] = 32'(window_base) + q < 32'(k_i);
+        lane_valid_o[q] = 32'(window_base_q) + q < 32'(k_i);
       end
     end
   end
@@ -200,6 +208,7 @@ module cb_path_post
       base_q <= '0;
       count_q <= '0;
       window_q <= '0;
+      window_base_q <= '0;
       chk_q <= '0;
       last_q <= 1'b0;
       settle_valid_q <= 1'b0;
@@ -219,6 +228,7 @@ module cb_path_post
       passing_found_q <= best_passing_found_i;
       post_q <= post_d;
       window_q <= window_d;
+      window_base_q <= window_base_d;
       early_stop_q <= early_stop_d;
       stop_metric_q <= stop_metric_d;
       settle_valid_q <= walk_end;
@@ -238,14 +248,29 @@ module cb_path_post
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    lane_info_q <= lane_info_d;
+  end
+
   assign busy_o = post_q != PostIdle || settle_valid_q || check_valid_q;
   assign walk_o = post_q != PostIdle;
   assign early_stop_o = early_stop_q;
   assign stop_metric_o = stop_metric_q;
   assign bits_valid_o = post_q == PostBits;
-  assign bits_base_o = window_base;
+  assign bits_base_o = window_base_q;
+  assign lane_info_o = lane_info_q;
 
 `ifndef CB_ASSERT_OFF
+  // Check the repetition bit against the shifted transform
+  logic [MaxL-1:0][PeWidth-1:0] rep_bits;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      rep_bits[p] = polar_transform(beta_i[p]) >> ((1 << level_q) - 1);
+    end
+  end
+
+  `CB_ASSERT(post_rep_bit, bits_valid_o && cls_q == NODE_REP |-> rep_bits == info_bits)
   `CB_ASSERT(post_commit_when_idle, commit_i |-> post_q == PostIdle)
   `CB_ASSERT(post_window_in_map, bits_valid_o |-> 32'(base_q) + 32'(count_q) <= MaxK)
   `CB_ASSERT(post_count_fits, commit_i |-> commit_count_i <= InfoCountW'(PeWidth))

@@ -11,6 +11,7 @@ module cb_path_rank
     input  logic                                                rst_ni,
     input  logic                                                in_valid_i,
     input  logic [     3:0]                                     level_i,
+    input  logic [MaxL-1:0][     PeWidth-1:0]                   lane_used_i,
     input  logic                                                spc_i,
     input  logic [     7:0][MetricEntryW-1:0]                   metric_tbl_i,
     input  logic [MaxL-1:0][     PeWidth-1:0][      IndexW-1:0] alpha_i,
@@ -60,7 +61,7 @@ module cb_path_rank
   always_comb begin
     for (int unsigned p = 0; p < MaxL; p++) begin
       for (int unsigned i = 0; i < PeWidth; i++) begin
-        if ((i >> level_i) != 0) begin
+        if (!lane_used_i[p][i]) begin
           key[p][i] = KeyW'(1) << MagW;
           hard_d[p][i] = 1'b0;
         end else begin
