@@ -179,23 +179,33 @@ module cb_path_ctrl
   best_t best_passing, best_passing_q;
 
   // Take the smallest metric, ties to the lower slot
+  // Every pair of slots is compared at once, because a tree of compare and select stages
+  // did not fit the clock in front of the final choice.
   function automatic best_t find_best(input logic [MaxL-1:0] eligible,
                                       input logic [MaxL-1:0][MetricW-1:0] metric);
-    best_t stage[2*MaxL-1];
+    best_t best;
+    logic [MaxL-1:0] wins;
+    best = '0;
     for (int unsigned p = 0; p < MaxL; p++) begin
-      stage[MaxL-1+p].found  = eligible[p];
-      stage[MaxL-1+p].slot   = PathIdxW'(p);
-      stage[MaxL-1+p].metric = metric[p];
-    end
-    for (int n = MaxL - 2; n >= 0; n--) begin
-      if (stage[2*n+2].found &&
-          (!stage[2*n+1].found || stage[2*n+2].metric < stage[2*n+1].metric)) begin
-        stage[n] = stage[2*n+2];
-      end else begin
-        stage[n] = stage[2*n+1];
+      wins[p] = eligible[p];
+      for (int unsigned q = 0; q < MaxL; q++) begin
+        if (q < p && eligible[q] && metric[q] <= metric[p]) begin
+          wins[p] = 1'b0;
+        end
+        if (q > p && eligible[q] && metric[q] < metric[p]) begin
+          wins[p] = 1'b0;
+        end
       end
     end
-    return stage[0];
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      best.slot   = best.slot | (wins[p] ? PathIdxW'(p) : '0);
+      best.metric = best.metric | (wins[p] ? metric[p] : '0);
+    end
+    best.found = |eligible;
+    if (!best.found) begin
+      best.metric = metric[0];
+    end
+    return best;
   endfunction
 
   // SPC flip cost, less the first position's cost when that position is already flipped
