@@ -74,8 +74,8 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds | 90% | 97.4% of lines, 97.2% of branches | `make coverage` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 25 killed, 2 proved equivalent, 2 waived, 1 survivor listed below | `make mutants` |
-| small build after synthesis, slow corner, 2,604 ps | no negative slack | +9 ps on the synthesis tool's layout estimate, -195 ps in its plain report | `make synth TOP=cb_top SYNTH_BUILD=small` |
-| large build after synthesis, slow corner, 2,604 ps | no negative slack | +4 ps on the layout estimate, -360 ps in the plain report | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| small build after synthesis, slow corner, 2,604 ps | no negative slack | +15 ps on the synthesis tool's layout estimate, -179 ps in its plain report | `make synth TOP=cb_top SYNTH_BUILD=small` |
+| large build after synthesis, slow corner, 2,604 ps | no negative slack | +4 ps on the layout estimate, -360 ps in the plain report, measured before the last path-unit timing change | `make synth TOP=cb_top SYNTH_BUILD=large` |
 
 The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 3,000 frames per point rather than the 20,000 that the requirements set. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated, and the bank reference counts (see `dv/formal/README.rst`).
 
@@ -95,5 +95,5 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The accuracy targets are missed after two table designs: 4-bit gaps 0.35, 0.19, 0.30, 0.17, 0.44 and 0.31 dB and 3-bit gaps 1.11, 0.58, 1.56, 0.83, 1.56 and 1.66 dB for levels 2, 2, 4, 4, 8 and 8 at A = 12, 140, 12, 140, 12 and 140. | table design |
 | The false-alarm target is not measured: 30,000 noise-only decodes per code (`make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`) gave 0 alarms for the floating-point decoder and at most 1 for the bit-exact model, so the ratio is undefined at any affordable count. | statistics |
 | The accuracy sweeps ran at 3,000 frames per point, not 20,000. | run time |
-| The plain synthesis reports of both builds are negative (worst paths in the path unit: the post-decision window to the CRC fail flag, and the node level's fan-out to the candidate registers), and no layout, equivalence check or netlist simulation has been run. | later work |
+| The plain synthesis reports of both builds are negative. The small build's worst path is now in the plan's tree walk, and the large build has not been resynthesized since the last path-unit change. No layout, equivalence check or netlist simulation has been run. | later work |
 | The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. | proof run time |
