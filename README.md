@@ -67,7 +67,7 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | fork step, from the node indices to the next operation, worst over node classes | at most 4 cycles | 4 | `make test-cb-dec` |
 | 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
 | 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,040 at level 4, 38,112 at level 16 | `make top-large-throughput` |
-| noise-only decodes of that code, mean share of a full decode | at most 40% | 81% in simulation (its images mostly disable the checkpoints), 68% to 82% in the model with calibrated thresholds | `make core-test`, `make sweep-noise` |
+| noise-only decodes of that code, mean share of a full decode | at most 40% | 81% in simulation (its images mostly disable the checkpoints), 68% to 83% in the model with calibrated thresholds | `make core-test`, `make sweep-noise` |
 | accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode | at most 0.3 dB | 0.17 to 0.44 dB, met for 2 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
 | accuracy gap, 3-bit mode | at most 0.7 dB | 0.58 to 1.66 dB, met for 1 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches | `make core-agree` |
@@ -91,7 +91,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | --- | --- |
 | Job abort, slot deadlines, core drain and clock gating are not built. `ABORT`, `CORE_ONLINE`, `JOB_DEADLINE` and `IRQ_STATUS.ABORTED` read and write without effect, `CORE_STATUS` bits 11:8 stay 0, and the clock-gate wrapper is not instantiated. | later work |
 | Mutant m15 (the abort pulse of the register block) survives, because nothing consumes the abort pulse yet. | follows from the line above |
-| The early-termination target is missed: 81% in simulation and 68% to 82% in the model against 40%. Per-set thresholds on the best path metric do not separate noise from signal at the codes' operating SNR. | the statistic needs an architecture change and a new review |
+| The early-termination target is missed: 81% in simulation and 68% to 83% in the model against 40%. Per-set thresholds on the best path metric do not separate noise from signal at the codes' operating SNR. | the statistic needs an architecture change and a new review |
 | The accuracy targets are missed after two table designs: 4-bit gaps 0.35, 0.19, 0.30, 0.17, 0.44 and 0.31 dB and 3-bit gaps 1.11, 0.58, 1.56, 0.83, 1.56 and 1.66 dB for levels 2, 2, 4, 4, 8 and 8 at A = 12, 140, 12, 140, 12 and 140. | table design |
 | The false-alarm target is not measured: 30,000 noise-only decodes per code (`make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`) gave 0 alarms for the floating-point decoder and at most 1 for the bit-exact model, so the ratio is undefined at any affordable count. | statistics |
 | The accuracy sweeps ran at 3,000 frames per point, not 20,000. | run time |
