@@ -376,7 +376,7 @@ The figures below are from the make targets named, at seed 1. The targets are th
      - ``core-test``
    * - the same, estimated in the model with the committed sets and calibrated thresholds
      - at most 40 %
-     - 68 % to 82 %
+     - 68 % to 83 %
      - ``sweep-noise``
    * - agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum)
      - 500 of 500 frames
@@ -510,7 +510,7 @@ Not yet verified
 ----------------
 
 * Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
-* The early-termination target is missed (81 % in simulation, 68 % to 82 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
+* The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation.
