@@ -69,12 +69,14 @@ The node schedule is the list of terminal nodes (every class but generic) in lea
 Indices along the tree
 ----------------------
 
-The channel indices are the indices at level n. A child's indices are computed from its parent's, whose size is 2^s with s from 1 to 9, by the tables of stage s:
+The channel indices are the indices at level n, which is depth 0. The indices of a node at level λ are at depth ``d = n - λ``, and they are computed from its parent's, whose size is 2^s with ``s = λ + 1``, by the tables of depth d:
 
-* left child: ``α_left[i] = f_s(α[i], α[i + 2^(s-1)])``
-* right child: ``α_right[i] = g_s(α[i], α[i + 2^(s-1)], β_left[i])``
+* left child: ``α_left[i] = f_d(α[i], α[i + 2^(s-1)])``
+* right child: ``α_right[i] = g_d(α[i], α[i + 2^(s-1)], β_left[i])``
 
-Here ``f_s(a, b)`` has sign ``sign(a) XOR sign(b)`` and magnitude ``F_s[|a|][|b|]``. ``g_s(a, b, u)`` looks up ``G_s[agree][|a|][|b|]``, where ``agree = ((sign(a) XOR u) == sign(b))``, and its result has sign ``sign(b) XOR gs`` and magnitude gm, with gs and gm the sign and magnitude of the table entry. β_left is the partial-sum vector of the left child.
+Here ``f_d(a, b)`` has sign ``sign(a) XOR sign(b)`` and magnitude ``F_d[|a|][|b|]``. ``g_d(a, b, u)`` looks up ``G_d[agree][|a|][|b|]``, where ``agree = ((sign(a) XOR u) == sign(b))``, and its result has sign ``sign(b) XOR gs`` and magnitude gm, with gs and gm the sign and magnitude of the table entry. β_left is the partial-sum vector of the left child.
+
+The depth counts the operations from the channel, so the first f or g of every code reads the depth-1 tables, at N = 128, 256 and 512 alike, and one set serves codes of every length. A terminal node is never the root for the codes that the block decodes (N is at least 128 and a terminal node other than rate-0 has at most 32 leaves), so its indices are at depth 1 to 9.
 
 Partial sums
 ------------
@@ -86,7 +88,7 @@ Path state and metrics
 
 The decoder keeps up to L paths (L = 2, 4 or 8 from the job), held in slots 0 to A-1 where A is the number of active paths. A decode starts with one active path in slot 0 with metric 0. Each path has a 16-bit unsigned path metric, its partial sums, its decoded bits, a 24-bit CRC accumulator, a fail flag and an 8-bit RNTI mask.
 
-A decision x on an index of sign sg and magnitude m costs ``pen(α, x) = M[m]`` when x differs from sg and 0 otherwise, where M is the set's metric table. A metric is at most 512 x 63 = 32,256, so 16 bits cannot overflow.
+A decision x on an index of sign sg and magnitude m at depth d costs ``pen(α, x) = M_d[m]`` when x differs from sg and 0 otherwise, where M_d is the set's metric table of depth d. Every penalty and flip cost below is taken from the table of the depth of the node's indices. A metric is at most 512 x 63 = 32,256, so 16 bits cannot overflow.
 
 Fork and sort
 -------------
@@ -108,10 +110,10 @@ Repetition
    One fork step. Candidate b has every bit equal to b and metric ``PM + sum over i of pen(α[i], b)``. β is all b, and the only info bit (the last leaf) is b.
 
 Rate-1
-   The hard decisions ``h[i] = sign(α[i])`` are taken with no metric change. The path orders its positions by (magnitude, position), smallest first, giving o_0, o_1 and so on. Then come ``T = min(L - 1, Nv)`` fork steps. At step t, candidate 0 keeps the path, and candidate 1 flips bit o_t and adds ``M[|α[o_t]|]``. β is h with the flips applied. Children inherit their parent's order.
+   The hard decisions ``h[i] = sign(α[i])`` are taken with no metric change. The path orders its positions by (magnitude, position), smallest first, giving o_0, o_1 and so on. Then come ``T = min(L - 1, Nv)`` fork steps. At step t, candidate 0 keeps the path, and candidate 1 flips bit o_t and adds ``M_d[|α[o_t]|]``. β is h with the flips applied. Children inherit their parent's order.
 
 SPC
-   The hard decisions h and the order o are formed as for rate-1. If the XOR of h is 1, bit o_0 is flipped and ``M[|α[o_0]|]`` is added, with no fork. Then come ``min(L, Nv) - 1`` fork steps t = 1, 2 and so on. At step t, candidate 1 flips bit o_t and toggles bit o_0. Its metric adds ``M[|α[o_t]|]``, and adds ``M[|α[o_0]|]`` when o_0 agrees with h before the toggle or subtracts it when o_0 disagrees. The parity of β stays even, so the frozen first leaf decodes as 0. Together with the parity step the node takes ``min(L, Nv)`` steps.
+   The hard decisions h and the order o are formed as for rate-1. If the XOR of h is 1, bit o_0 is flipped and ``M_d[|α[o_0]|]`` is added, with no fork. Then come ``min(L, Nv) - 1`` fork steps t = 1, 2 and so on. At step t, candidate 1 flips bit o_t and toggles bit o_0. Its metric adds ``M_d[|α[o_t]|]``, and adds ``M_d[|α[o_0]|]`` when o_0 agrees with h before the toggle or subtracts it when o_0 disagrees. The parity of β stays even, so the frozen first leaf decodes as 0. Together with the parity step the node takes ``min(L, Nv)`` steps.
 
 A node's decoded bits are committed to each surviving path after its last fork step (or at once for rate-0).
 
@@ -134,7 +136,9 @@ Early termination
 The decode ends at once with status early-terminated in two cases:
 
 * after a node's decisions, every active path has its fail flag set;
-* after the decisions of a node with checkpoint mark c, the smallest metric among the active paths is greater than the set's threshold C_c (0xFFFF never triggers, because a metric cannot reach it).
+* after the decisions of a node with checkpoint mark k, the smallest metric among the active paths is greater than the set's threshold C[c][k] of the pair's code class c (0xFFFF never triggers, because a metric cannot reach it).
+
+The code class is ``c = 3(n - 7) + r``, where n is log2 N (7, 8 or 9) and r is 0 for K up to 56, 1 for K from 57 to 100 and 2 for K from 101 up. The penalty that a correct frame collects by a checkpoint grows with the number of frozen leaves before it, so each class has its own thresholds. PBCH (N = 512, K = 56) is class 6.
 
 The checks follow every node but the last, whose outcome the final selection decides. An early-terminated result reports the smallest active metric, the RNTI index 0xF and a zero payload.
 

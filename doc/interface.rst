@@ -178,7 +178,7 @@ Registers are 32 bits wide at 4-byte aligned addresses. A register is written as
      - ``STATUS``
      - RO
      - 0x1
-     - [0] ``IDLE``, [6:4] jobs in the queue, [7] queue full, [8] table load busy, [9] any core busy, [10] records pending (in the reorder buffer or in flight)
+     - [0] ``IDLE``, [6:4] jobs in the queue, [7] queue full, [8] table load busy, [9] any core busy, [10] records pending (in the reorder buffer or in flight), [11] the owed-fill list is not empty
    * - 0x0010
      - ``IRQ_STATUS``
      - W1C
@@ -193,7 +193,7 @@ Registers are 32 bits wide at 4-byte aligned addresses. A register is written as
      - ``ERR_DETAIL``
      - W1C
      - 0
-     - [0] ``OVERFLOW``, [1] ``PARTIAL_UNIT``, [2] ``ORPHAN``, [3] ``TABLE_READ``, [4] ``TABLE_CRC``, [5] ``REFUSED_FULL``, [6] ``REFUSED_HEADER``, [7] ``WRITE_RESP``
+     - [0] ``OVERFLOW``, [1] ``PARTIAL_UNIT``, [2] ``ORPHAN``, [3] ``TABLE_READ``, [4] ``TABLE_CRC``, [5] ``REFUSED_FULL``, [6] ``REFUSED_HEADER``, [7] ``WRITE_RESP``, [8] ``REFUSED_STAGING``, [9] ``REFUSED_TAG``, [10] ``REFUSED_OWED``
    * - 0x0020
      - ``DOORBELL``
      - WO
@@ -203,7 +203,7 @@ Registers are 32 bits wide at 4-byte aligned addresses. A register is written as
      - ``JOB_STATUS``
      - RO
      - 0
-     - [1:0] result of the last doorbell (0 none, 1 accepted, 2 refused because the queue is full, 3 refused because of the header), [15:8] pair count of the last accepted job minus 1, [31:16] accepted doorbells modulo 2^16
+     - [2:0] result of the last doorbell (0 none, 1 accepted, 2 to 6 refused, see Job staging and the doorbell), [15:8] pair count of the last accepted job minus 1, [31:16] accepted doorbells modulo 2^16
    * - 0x0028
      - ``JOBS_DONE``
      - RO
@@ -293,24 +293,27 @@ Registers are 32 bits wide at 4-byte aligned addresses. A register is written as
      - ``CORE_ONLINE``
      - RW
      - all ones
-     - [NUM_CORES-1:0] core online mask
+     - [NUM_CORES-1:0] core online mask, see Core drain
    * - 0x0104
      - ``CORE_STATUS``
      - RO
      - 0
-     - [3:0] core busy, [11:8] core offline and drained
+     - [3:0] core busy, [11:8] core offline (its clock stopped), [23:16] state of core c in bits 2c+17 to 2c+16 (0 online, 1 draining, 2 offline, 3 waking)
    * - 0x0108
      - ``ABORT``
      - WO
      - n/a
-     - [15:0] job tag to abort
+     - [15:0] job tag to abort, see Deadlines and abort
+   * - 0x010C
+     - ``OWED_CLEAR``
+     - WO
+     - n/a
+     - any value empties the owed-fill list
    * - 0x1000 to 0x17FC
      - staging window
      - WO
      - see below
      - job staging, reads return 0
-
-``CORE_ONLINE``, ``CORE_STATUS``, ``ABORT``, the job deadline and ``IRQ_STATUS.ABORTED`` belong to core drain and job abort, which the README's known-issues list names as not yet built. Until then the registers read and write as specified, and their effect is absent.
 
 Job staging and the doorbell
 ----------------------------
@@ -331,7 +334,7 @@ You write a job into the staging window and then write ``DOORBELL``.
      - [8:0] candidate count (1 to 256), [19:16] RNTI count (1 to 8), [24] force a set, [31:28] forced set
    * - 0x1008
      - ``JOB_DEADLINE``
-     - [31:0] deadline in cycles from the doorbell, 0 for none
+     - [30:0] deadline in cycles from the doorbell, 0 for none, [31] reserved
    * - 0x1010 + 4s, s = 0 to 3
      - ``SIZE[s]``
      - [7:0] payload size A (1 to 140), [8] PBCH, [31] valid
@@ -344,10 +347,15 @@ You write a job into the staging window and then write ``DOORBELL``.
 
 The header, size and RNTI words keep their values across doorbells, so you only rewrite what changes. Candidate words are consumed by each doorbell: every candidate below the candidate count must be written after the previous doorbell. While the queue holds four jobs, a write to the staging window is not performed and gets SLVERR.
 
-A doorbell is refused with SLVERR, nothing is queued and ``IRQ_STATUS.DOORBELL_REFUSED`` is set in these cases:
+A doorbell is refused with SLVERR, nothing is queued and ``IRQ_STATUS.DOORBELL_REFUSED`` is set in the cases below. When several apply, the first in the list gives the ``JOB_STATUS`` result and the ``ERR_DETAIL`` bit.
 
 * the queue already holds four jobs (``ERR_DETAIL.REFUSED_FULL``, ``JOB_STATUS`` result 2);
-* the header is out of range (``ERR_DETAIL.REFUSED_HEADER``, result 3): list size 0, candidate count 0 or above 256, RNTI count 0 or above 8, a candidate below the count not written since the previous doorbell, or a pair count of 0 or above 256.
+* a staging write got SLVERR since the previous doorbell (``REFUSED_STAGING``, result 6), because the staged job may then be partly an older one;
+* the header is out of range (``ERR_DETAIL.REFUSED_HEADER``, result 3): list size 0, candidate count 0 or above 256, RNTI count 0 or above 8, a candidate below the count not written since the previous doorbell, or a pair count of 0 or above 256;
+* the job tag is live (``REFUSED_TAG``, result 4). A job is live from its accepted doorbell until the write response of its last record, so a tag names one live job at a time;
+* the fill tag is on the owed-fill list (``REFUSED_OWED``, result 5), see Deadlines and abort.
+
+Every doorbell, accepted or refused, clears the record of a rejected staging write.
 
 The pair count P is the sum over candidates below the count of the number of bits set in their size masks. An accepted doorbell gets OKAY, and the job is queued behind the others. Every doorbell, accepted or refused, marks all candidate words as not written.
 
@@ -365,6 +373,52 @@ The pairs of a job are numbered 0 to P-1 in candidate order and, within a candid
 K, E and A' follow the decoder algorithm document (A' = max(A, 12) and K = A' + 24 for DCI, K = 56 and A' = 32 for PBCH, E = 108 x level).
 
 A valid pair is handed to a core together with a snapshot of the table store taken in the cycle it is dispatched: the generation, the bank map of the 16 sets and the 15 active boundaries. The core gathers the candidate's E LLRs, e_k being LLR (k mod 108) of unit first unit + floor(k/108), and chooses a set. With ``JOB_HDR1`` force set, the set is the forced one. Otherwise the set is the number of boundaries b (1 to 15) for which ``16 x S >= B_b x E``, where S is the sum of |e_k| over the E LLRs and B_b is active boundary b of the snapshot. Boundaries are unsigned with 4 fractional bits, in units of the 8-bit LLR. If the chosen set is not mapped in the snapshot, the pair reports no-table and is not decoded. Otherwise the pair is rate-recovered, quantized with the set's thresholds and decoded with its tables, as the decoder algorithm document specifies.
+
+Deadlines and abort
+-------------------
+
+A job with a nonzero ``JOB_DEADLINE`` D expires in cycle t0 + D, where t0 is the cycle in which its doorbell is accepted. A write of ``ABORT`` with tag T makes the live job with job tag T expire in the cycle in which the write is performed, or earlier if its deadline falls earlier. An abort that names no live job does nothing, and every ``ABORT`` write gets OKAY. Deadlines run while ``STOP`` is set and while every core is offline.
+
+When a job expires, each pair that has no result yet ends in one of two ways:
+
+* A pair not yet handed to a core is skipped. Skipped records are produced at up to one a cycle, in pair order.
+* A pair held by a core, in its front end or its decoder, ends within 32 cycles with status aborted. Its table references are released and its slot's gather is closed as for a finished pair.
+
+A pair whose result reached the reorder buffer before the expiry keeps it, and results that are waiting for the ring, also under AXI write backpressure, are written unchanged. Invalid pairs that were not yet reached are skipped too. Every pair of an expired job still yields exactly one record, in order, and ``JOB_DONE`` follows its last record as usual. ``IRQ_STATUS.ABORTED`` is set when an aborted or skipped record is produced, and a job whose pairs all had results before its expiry sets nothing.
+
+The records of an expired job are therefore checkable as follows. Each record is the one that the job would have produced without the expiry, or aborted, or skipped. The skipped records are the last records of the job in pair order, and no record after the first skipped one has any other status. An aborted pair was dispatched, so the pairs before it that are valid were dispatched too.
+
+A slot bound to an expired job is emptied once every gather of its dispatched pairs has stopped. A job that had not bound a fill when it expired leaves the queue at once, and its fill is then owed:
+
+* Fills are matched to jobs in order. The fills with fill tag F that no job has bound, in arrival order, belong to the claims on F in order, where the claims are the queued jobs that name F and have not bound a fill, together with the expired jobs that had not, in doorbell order.
+* A fill whose claim is an expired job is dropped without an error. If it is complete in a slot when the job expires, the slot is emptied. If it is arriving, or arrives later, it is taken up to ``tlast`` and dropped, and it never occupies a slot that another fill could use.
+* An expired claim whose fill has not arrived is kept on the owed-fill list, which holds four claims. A doorbell that names a fill tag on the list is refused. ``STATUS`` bit 11 is set while the list is not empty. A write of ``OWED_CLEAR`` empties the list, and the fills that its claims would have dropped are then handled as if the expired jobs had never been posted. An expiry that would need a fifth claim evicts the oldest one.
+
+Core drain
+----------
+
+Each core is online, draining, offline or waking, as ``CORE_STATUS`` shows. Pairs are dispatched only to online cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - entered when
+     - the core
+   * - online
+     - after reset, or its ``CORE_ONLINE`` bit is set while draining, or its wake-up completes
+     - takes pairs
+   * - draining
+     - its ``CORE_ONLINE`` bit is cleared while online
+     - takes no pair and finishes the pairs it holds, whose records are those of an online core
+   * - offline
+     - it holds no pair and all of its outputs are idle, while draining with the bit clear
+     - has its clock stopped
+   * - waking
+     - its ``CORE_ONLINE`` bit is set while offline
+     - has its clock running again, and becomes online when its own clock has acknowledged the wake-up, a few cycles later
+
+A core whose bit is cleared again while waking becomes online and then draining. The bit may change in any cycle, and no pair or result is lost or reordered by any sequence of changes. With every core offline, jobs wait in the queue and their deadlines still run.
 
 Table sets
 ----------
@@ -396,22 +450,28 @@ Image format
      - 16 + 10(t-1) to 25 + 10(t-1), t = 1 to 7
      - quantizer threshold T_t, unsigned
    * - 1
-     - 6m to 6m + 5, m = 0 to 7
-     - metric table M[m], unsigned
-   * - 1
-     - 48 + 16(c-1) to 63 + 16(c-1), c = 1 to 3
-     - early-termination threshold C_c of the checkpoint at cN/4
-   * - 2 + 6(s-1) to 7 + 6(s-1), s = 1 to 9
-     - 768-bit stage block, counted from bit 0 of its first beat
-     - tables of stage s
-   * - within a stage block
-     - 3(8a + b) to 3(8a + b) + 2
-     - f entry F_s[a][b], a 3-bit magnitude
-   * - within a stage block
-     - 192 + 4(64g + 8a + b) to 195 + 4(64g + 8a + b)
-     - g entry G_s[g][a][b], a 4-bit index, with g = 1 when the two terms agree in sign
-   * - 56 to 62
      - all
+     - reserved
+   * - 2 + 6(d-1) to 7 + 6(d-1), d = 1 to 9
+     - 768-bit depth block, counted from bit 0 of its first beat
+     - f and g tables of depth d
+   * - within a depth block
+     - 3(8a + b) to 3(8a + b) + 2
+     - f entry F_d[a][b], a 3-bit magnitude
+   * - within a depth block
+     - 192 + 4(64g + 8a + b) to 195 + 4(64g + 8a + b)
+     - g entry G_d[g][a][b], a 4-bit index, with g = 1 when the two terms agree in sign
+   * - 56 to 62
+     - 896-bit tail block, counted from bit 0 of beat 56
+     - metric tables and termination thresholds
+   * - within the tail block
+     - 48(d-1) + 6m to 48(d-1) + 6m + 5, d = 1 to 9, m = 0 to 7
+     - metric entry M_d[m] of depth d, unsigned
+   * - within the tail block
+     - 432 + 48c + 16(k-1) to 447 + 48c + 16(k-1), c = 0 to 8, k = 1 to 3
+     - early-termination threshold C[c][k] of code class c at checkpoint k, unsigned
+   * - within the tail block
+     - 864 to 895
      - reserved
    * - 63
      - 0 to 31
@@ -492,9 +552,9 @@ Bit i of a record is bit (i mod 8) of byte floor(i/8), so bits 0 to 127 are the 
      - skipped
      - the job was aborted before the pair was dispatched
 
-Records that were not decoded report a metric, cycle count and payload of 0, and the RNTI index 0xF. No-table records carry the chosen set and the snapshot's generation.
+Records that were not decoded report a metric, cycle count and payload of 0, and the RNTI index 0xF. No-table records carry the chosen set and the snapshot's generation. An aborted record carries A', the snapshot's generation and the decoder cycles counted until the pair ended (0 if its decode had not started), with set 0. A skipped record reports A', set and generation as 0, like an invalid one.
 
-The block writes up to eight records per burst (two beats each). It keeps an issue index, which advances when a burst's address is accepted, and sends a burst of n records only while ``issue - RING_RD + n <= 2^RING_SIZE`` (modulo 2^16). A burst never crosses the end of the ring or a 4 KB boundary, and never holds records of two jobs. ``RING_WR`` advances by n when the burst's write response arrives. A response other than OKAY sets ``IRQ_STATUS.WRITE_ERROR`` and ``ERR_DETAIL.WRITE_RESP``, and the records still count as written. ``JOB_DONE`` is set when the response for the last record of a job arrives, and ``JOBS_DONE`` counts it. ``RING_THRESH`` is 1 while ``RING_THRESH`` is not 0 and ``RING_WR - RING_RD`` (modulo 2^16) is at least it, so that a host can drain a ring that is smaller than a job.
+The block writes up to eight records per burst (two beats each). It keeps an issue index, which advances when a burst's address is accepted, and sends a burst of n records only while ``issue - RING_RD + n <= 2^RING_SIZE`` (modulo 2^16). A record that is ready is never held back for ring space while one entry is free: the burst is then shortened to the free entries. A burst never crosses the end of the ring or a 4 KB boundary, and never holds records of two jobs. ``RING_WR`` advances by n when the burst's write response arrives. A response other than OKAY sets ``IRQ_STATUS.WRITE_ERROR`` and ``ERR_DETAIL.WRITE_RESP``, and the records still count as written. ``JOB_DONE`` is set when the response for the last record of a job arrives, and ``JOBS_DONE`` counts it. ``RING_THRESH`` is 1 while ``RING_THRESH`` is not 0 and ``RING_WR - RING_RD`` (modulo 2^16) is at least it, so that a host can drain a ring that is smaller than a job.
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while no record is pending (``STATUS`` bit 10 clear), and a write at any other time gets SLVERR and is ignored. A write of ``RING_SIZE`` with a value outside 3 to 15 gets SLVERR and is ignored. An accepted write of ``RING_SIZE`` sets ``RING_WR``, ``RING_RD`` and the issue index to 0. A write of ``RING_RD`` takes effect at once, and a burst whose space check already passed is not recalled.
 
@@ -523,5 +583,17 @@ Requests that meet
      - the commit uses the image staged before, if any, and the running load stages afterwards
    * - boundary shadow writes while decodes run
      - no effect until the next commit, and none on pairs dispatched before it
-   * - a fill of an aborted job arriving
-     - see the known-issues list, abort is not yet built
+   * - a fill of an expired job arriving
+     - dropped without an error, see Deadlines and abort
+   * - ``ABORT`` in the cycle in which the job's last pair is dispatched
+     - the pair is aborted or completes, and reports once
+   * - an expiry and a core's result hand-over in the same cycle
+     - the result is kept
+   * - an expiry while records wait under write backpressure
+     - the waiting records are written unchanged
+   * - a doorbell naming the tag of a job whose last record is in flight
+     - refused until that record's write response arrives
+   * - a ``CORE_ONLINE`` change and a dispatch in the same cycle
+     - a core whose bit is cleared in that cycle may still take the pair, and finishes it while draining
+   * - a commit while a core is offline
+     - no effect on the core, which copies its tables again after waking when the next pair needs them
