@@ -2,9 +2,12 @@
 """Table-set generator"""
 
 import argparse
+import functools
 import math
 import sys
 from dataclasses import dataclass
+from decimal import ROUND_FLOOR, ROUND_HALF_EVEN, Context, Decimal, localcontext
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -14,159 +17,277 @@ import image
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv" / "gen"))
 import cb_frames as frames  # noqa: E402
 
-SCALE = 8.0
+SCALE = 8
 SET_COUNT = 16
-MEAN_LOW = 4.0
-MEAN_HIGH = 100.0
-OFFSET_LLR = 0.5
+MEAN_LOW = 4
+MEAN_HIGH = 100
+OFFSET_LLR = Fraction(1, 2)
+STEP_LOW = 8
+STEP_HIGH = 1024
 METRIC_MAX = 63
 MAX_VALUE = 127
 THRESHOLD_MAX = 1023
 BOUNDARY_FRACTION_BITS = 4
-LLR_LIMIT = 60.0
+FAMILIES = ("uniform4", "uniform3", "ib4", "ib3")
 TERMINATION_FILE = Path(__file__).resolve().parent / "termination.txt"
+
+# Fixed-point grids
+PROBABILITY_BITS = 30
+ONE = 1 << PROBABILITY_BITS
+CELL_SHIFT = 26
+LOG_BITS = 24
+LOG_TABLE_BITS = 12
+LOG_FRACTION_BITS = 40
+LLR_LIMIT = 87 << LOG_BITS
+METRIC_LLR_LIMIT = 24 << LOG_BITS
+USED_SHARE_BITS = 40
+WEIGHT_BITS = 20
+MU_BITS = 16
+SNR_BITS = 10
+
+# Decimal arithmetic is done in software, so it rounds alike on every machine
+DECIMAL = Context(prec=60, rounding=ROUND_HALF_EVEN)
+PI = Decimal("3.14159265358979323846264338327950288419716939937510582097494459")
+
+# Smallest distance seen between a float value and its rounding edge, in grid units
+margins = {}
 
 
 def set_means():
-    """Mean |LLR| (8-bit units) that each set is designed for"""
-    return np.geomspace(MEAN_LOW, MEAN_HIGH, SET_COUNT)
+    """Mean |v| (8-bit units) of every set, on a geometric scale"""
+    with localcontext(DECIMAL):
+        ratio = (Decimal(MEAN_HIGH) / MEAN_LOW).ln() / (SET_COUNT - 1)
+        return [Decimal(MEAN_LOW) * (ratio * i).exp() for i in range(SET_COUNT)]
 
 
-def boundary_codes(means):
-    edges = np.sqrt(means[:-1] * means[1:])
-    return [int(round(edge * (1 << BOUNDARY_FRACTION_BITS))) for edge in edges]
+def boundary_codes():
+    """Geometric means of neighbouring design means, 4 fractional bits"""
+    with localcontext(DECIMAL):
+        ratio = (Decimal(MEAN_HIGH) / MEAN_LOW).ln() / (SET_COUNT - 1)
+        edges = [Decimal(MEAN_LOW) * (ratio * (i + Decimal("0.5"))).exp()
+                 for i in range(SET_COUNT - 1)]
+        return [int((edge * (1 << BOUNDARY_FRACTION_BITS)).to_integral_value(ROUND_HALF_EVEN))
+                for edge in edges]
 
 
-# Channel model
-
-def value_pmf(llr_mean):
-    """P(v | x = 0) for v = -127..127, with LLR ~ N(m, 2m) scaled and saturated"""
-    sigma = math.sqrt(2.0 * llr_mean)
-    edges = (np.arange(-MAX_VALUE, MAX_VALUE + 1) + 0.5) / SCALE
-    cdf = np.array([0.5 * (1.0 + math.erf((edge - llr_mean) / (sigma * math.sqrt(2.0))))
-                    for edge in edges[:-1]])
-    cdf = np.concatenate([[0.0], cdf, [1.0]])
-    return np.diff(cdf)
-
-
-def llr_mean_for(mean_magnitude):
-    values = np.arange(-MAX_VALUE, MAX_VALUE + 1)
-    low, high = 1e-4, 200.0
-    for _ in range(60):
-        middle = math.sqrt(low * high)
-        if (value_pmf(middle) * np.abs(values)).sum() < mean_magnitude:
-            low = middle
-        else:
-            high = middle
-    return math.sqrt(low * high)
+def to_grid(value, bits, margin_bits, name):
+    """Round a float once to a 2^-bits grid, failing when it lies too near a rounding edge"""
+    scaled = value * (1 << bits)
+    nearest = math.floor(scaled + 0.5)
+    distance = abs(abs(scaled - nearest) - 0.5)
+    if distance < 2.0 ** -margin_bits:
+        raise RuntimeError(f"{name} = {value!r} lies within 2^-{margin_bits} of a rounding edge")
+    margins[name] = min(margins.get(name, 1.0), distance)
+    return nearest
 
 
-def folded_channel(mean_magnitude):
-    """Correct-sign and wrong-sign probability of every |v| = 0..127"""
-    pmf = value_pmf(llr_mean_for(mean_magnitude))
-    correct = pmf[MAX_VALUE:].copy()
-    wrong = pmf[MAX_VALUE::-1].copy()
-    correct[0] = wrong[0] = pmf[MAX_VALUE] / 2.0
-    return correct, wrong
+# Integer logarithm
+
+@functools.lru_cache(maxsize=None)
+def log_table():
+    """log2(1 + i / 2^12) in units of 2^-32, rounded in decimal arithmetic"""
+    with localcontext(DECIMAL):
+        ln2 = Decimal(2).ln()
+        table = [int(((1 + Decimal(i) / (1 << LOG_TABLE_BITS)).ln() / ln2 * (1 << 32))
+                     .to_integral_value(ROUND_HALF_EVEN))
+                 for i in range((1 << LOG_TABLE_BITS) + 1)]
+    return np.asarray(table, dtype=np.int64)
 
 
-# Information measures
+def log2_fixed(values):
+    """log2 of positive int64 values in units of 2^-24, by table and linear interpolation"""
+    values = np.asarray(values, dtype=np.int64)
+    exponent = np.zeros(values.shape, dtype=np.int64)
+    for step in (32, 16, 8, 4, 2, 1):
+        exponent += step * ((values >> (exponent + step)) > 0)
+    shift = LOG_FRACTION_BITS - exponent
+    mantissa = np.where(shift >= 0, values << np.maximum(shift, 0), values >> np.maximum(-shift, 0))
+    fraction = mantissa - (np.int64(1) << LOG_FRACTION_BITS)
+    low_bits = LOG_FRACTION_BITS - LOG_TABLE_BITS
+    index = fraction >> low_bits
+    rest = fraction & ((np.int64(1) << low_bits) - 1)
+    table = log_table()
+    step = table[np.minimum(index + 1, 1 << LOG_TABLE_BITS)] - table[index]
+    interpolated = table[index] + ((step * rest) >> low_bits)
+    return ((exponent << 32) + interpolated) >> (32 - LOG_BITS)
 
-def mutual_information(correct, wrong):
-    correct = np.asarray(correct, dtype=np.float64)
-    wrong = np.asarray(wrong, dtype=np.float64)
+
+def information(correct, wrong):
+    """Mutual information of segments with masses below 2^30, in units of 2^-54 bits"""
+    correct = np.asarray(correct, dtype=np.int64)
+    wrong = np.asarray(wrong, dtype=np.int64)
     total = correct + wrong
-    with np.errstate(divide="ignore", invalid="ignore"):
-        terms = (np.where(correct > 0, correct * np.log2(2 * correct / total), 0.0)
-                 + np.where(wrong > 0, wrong * np.log2(2 * wrong / total), 0.0))
-    return np.nan_to_num(terms)
+    log_total = log2_fixed(np.maximum(total, 1))
+    one = np.int64(1) << LOG_BITS
+    terms = np.where(correct > 0, correct * (one + log2_fixed(np.maximum(correct, 1)) - log_total), 0)
+    terms += np.where(wrong > 0, wrong * (one + log2_fixed(np.maximum(wrong, 1)) - log_total), 0)
+    return terms
+
+
+def llr_fixed(correct, wrong):
+    """log2(correct / wrong) in units of 2^-24, clipped"""
+    correct = np.asarray(correct, dtype=np.int64)
+    wrong = np.asarray(wrong, dtype=np.int64)
+    value = log2_fixed(np.maximum(correct, 1)) - log2_fixed(np.maximum(wrong, 1))
+    value = np.where(wrong == 0, LLR_LIMIT, value)
+    value = np.where(correct == 0, -LLR_LIMIT, value)
+    value = np.where((correct == 0) & (wrong == 0), 0, value)
+    return np.clip(value, -LLR_LIMIT, LLR_LIMIT)
+
+
+def normalize(values, total_bits=PROBABILITY_BITS):
+    """Python integers scaled so that their sum is at most 2^total_bits"""
+    total = sum(int(v) for v in values)
+    if total == 0:
+        return np.zeros(len(values), dtype=np.int64)
+    return np.asarray([(int(v) << total_bits) // total for v in values], dtype=np.int64)
 
 
 def cluster(correct, wrong, classes):
-    """Contiguous split of ordered atoms into classes with the most information, as start indices"""
+    """Contiguous split of ordered atoms into classes with the most information, as start indices.
+
+    Masses are int64 with a sum below 2^31. Ties go to the smaller start.
+    """
     count = len(correct)
     classes = min(classes, count)
-    correct_sum = np.concatenate([[0.0], np.cumsum(correct)])
-    wrong_sum = np.concatenate([[0.0], np.cumsum(wrong)])
-    merged = mutual_information(correct_sum[None, :] - correct_sum[:, None],
-                                wrong_sum[None, :] - wrong_sum[:, None])
+    correct_sum = np.concatenate([[0], np.cumsum(np.asarray(correct, dtype=np.int64))])
+    wrong_sum = np.concatenate([[0], np.cumsum(np.asarray(wrong, dtype=np.int64))])
     start, stop = np.meshgrid(np.arange(count + 1), np.arange(count + 1), indexing="ij")
-    merged = np.where(stop > start, merged, -np.inf)
+    valid = stop > start
+    merged = information(np.where(valid, correct_sum[stop] - correct_sum[start], 0),
+                         np.where(valid, wrong_sum[stop] - wrong_sum[start], 0))
+    impossible = np.int64(-(1 << 62))
+    merged = np.where(valid, merged, impossible)
 
-    best = np.full((classes + 1, count + 1), -np.inf)
-    best[0, 0] = 0.0
+    best = np.full((classes + 1, count + 1), impossible, dtype=np.int64)
+    best[0, 0] = 0
     choice = np.zeros((classes + 1, count + 1), dtype=np.int64)
     for c in range(1, classes + 1):
-        total = best[c - 1][:, None] + merged
+        reachable = best[c - 1] > impossible
+        total = np.where(reachable[:, None] & valid, best[c - 1][:, None] + merged, impossible)
         choice[c] = np.argmax(total, axis=0)
         best[c] = np.max(total, axis=0)
 
     starts = []
     position = count
     for c in range(classes, 0, -1):
-        position = choice[c, position]
-        starts.append(int(position))
+        position = int(choice[c, position])
+        starts.append(position)
     return starts[::-1]
 
 
-def llr_of(correct, wrong):
-    with np.errstate(divide="ignore"):
-        value = np.log(np.maximum(correct, 1e-300)) - np.log(np.maximum(wrong, 1e-300))
-    return np.clip(value, -LLR_LIMIT, LLR_LIMIT)
+# Channel model
+
+def gaussian_cdf(x):
+    """Normal CDF of a Decimal, by the Taylor series of erf"""
+    with localcontext(DECIMAL):
+        z = x / Decimal(2).sqrt()
+        if z > 8:
+            return Decimal(1)
+        if z < -8:
+            return Decimal(0)
+        term = z
+        total = z
+        square = z * z
+        k = 0
+        while abs(term) > Decimal("1e-45"):
+            k += 1
+            term = -term * square / k
+            total += term / (2 * k + 1)
+        return (1 + 2 / PI.sqrt() * total) / 2
 
 
-def boxplus(a, b):
-    return (np.minimum(a, b) - np.log1p(np.exp(-(a + b)))
-            + np.log1p(np.exp(-np.abs(a - b))))
+def value_pmf_float(llr_mean):
+    """P(v | x = 0) of v = -127..127 in floating point, only to search for the LLR mean"""
+    sigma = math.sqrt(2.0 * llr_mean)
+    cdf = [0.0] + [0.5 * (1.0 + math.erf(((k + 0.5) / SCALE - llr_mean) / (sigma * math.sqrt(2.0))))
+                   for k in range(-MAX_VALUE, MAX_VALUE)] + [1.0]
+    return [high - low for low, high in zip(cdf, cdf[1:])]
 
 
-def expand(table, classes):
-    """8x8 table from a classes x classes one, clamping unused magnitudes"""
-    index = np.minimum(np.arange(8), classes - 1)
-    return table[np.ix_(index, index)]
+def llr_mean_for(mean_magnitude):
+    """LLR mean whose channel has this mean |v|, on a 2^-16 grid"""
+    low, high = 1e-4, 200.0
+    for _ in range(80):
+        middle = (low + high) / 2
+        pmf = value_pmf_float(middle)
+        magnitude = sum(abs(v) * p for v, p in zip(range(-MAX_VALUE, MAX_VALUE + 1), pmf))
+        if magnitude < mean_magnitude:
+            low = middle
+        else:
+            high = middle
+    return Fraction(to_grid((low + high) / 2, MU_BITS, 20, "LLR mean"), 1 << MU_BITS)
+
+
+@functools.lru_cache(maxsize=None)
+def value_pmf(llr_mean):
+    """P(v | x = 0) of v = -127..127 as int64 in units of 2^-30, LLR ~ N(m, 2m) times 8, saturated"""
+    with localcontext(DECIMAL):
+        mean = Decimal(llr_mean.numerator) / llr_mean.denominator
+        sigma = (2 * mean).sqrt()
+        cdf = [0] + [int((gaussian_cdf(((Decimal(k) + Decimal("0.5")) / SCALE - mean) / sigma) * ONE)
+                         .to_integral_value(ROUND_HALF_EVEN))
+                     for k in range(-MAX_VALUE, MAX_VALUE)] + [ONE]
+    return np.diff(np.asarray(cdf, dtype=np.int64))
+
+
+def folded_channel(pmf):
+    """Correct-sign and wrong-sign mass of |v| = 0..127, units 2^-31"""
+    correct = 2 * pmf[MAX_VALUE:]
+    wrong = 2 * pmf[MAX_VALUE::-1]
+    correct[0] = wrong[0] = pmf[MAX_VALUE]
+    return correct, wrong
+
+
+def snr_of(llr_mean):
+    """Es/N0 in dB of a channel, as a Decimal"""
+    with localcontext(DECIMAL):
+        return 10 * (Decimal(llr_mean.numerator) / llr_mean.denominator / 2).log10()
 
 
 # Uniform sets
 
-def uniform_set(mean_magnitude, three_bit):
+def uniform_set(pmf, three_bit):
     classes = 4 if three_bit else 8
-    correct, wrong = folded_channel(mean_magnitude)
-    magnitudes = np.arange(MAX_VALUE + 1)
+    correct, wrong = folded_channel(pmf)
 
-    # Pick the step with the most channel information
-    best_step, best_information = None, -1.0
-    for step in np.linspace(0.5, 64.0, 1024):
-        thresholds = np.round(step * np.arange(1, classes)).astype(np.int64)
-        if thresholds[0] < 1 or np.any(np.diff(thresholds) <= 0):
-            continue
-        labels = np.searchsorted(thresholds, magnitudes, side="right")
-        information = mutual_information(np.bincount(labels, correct, classes),
-                                         np.bincount(labels, wrong, classes)).sum()
-        if information > best_information:
-            best_step, best_information = step, information
-    step = best_step
-    thresholds = [int(t) for t in np.minimum(np.round(step * np.arange(1, classes)), THRESHOLD_MAX)]
+    # Pick the step with the most channel information, the smallest on a tie
+    sixteenths = np.arange(STEP_LOW, STEP_HIGH + 1, dtype=np.int64)
+    quotient, remainder = np.divmod(sixteenths[:, None] * np.arange(1, classes), 16)
+    candidates = quotient + ((remainder > 8) | ((remainder == 8) & (quotient % 2 == 1)))
+    valid = (candidates[:, 0] >= 1) & np.all(np.diff(candidates, axis=1) > 0, axis=1)
+    edges = np.minimum(np.concatenate([np.zeros((len(sixteenths), 1), dtype=np.int64), candidates,
+                                       np.full((len(sixteenths), 1), MAX_VALUE + 1)], axis=1),
+                       MAX_VALUE + 1)
+    correct_sum = np.concatenate([[0], np.cumsum(correct)])
+    wrong_sum = np.concatenate([[0], np.cumsum(wrong)])
+    class_correct = correct_sum[edges[:, 1:]] - correct_sum[edges[:, :-1]]
+    class_wrong = wrong_sum[edges[:, 1:]] - wrong_sum[edges[:, :-1]]
+    total = np.where(valid, information(class_correct, class_wrong).sum(axis=1), -1)
+    step = Fraction(int(sixteenths[int(np.argmax(total))]), 16)
+    thresholds = [min(round(step * t), THRESHOLD_MAX) for t in range(1, classes)]
 
     def requantize(value):
-        return min(int(np.searchsorted(thresholds, abs(value), side="right")), classes - 1)
+        return min(sum(1 for t in thresholds if abs(value) >= t), classes - 1)
 
-    # Offset min-sum f and requantized g
-    offset = int(round(OFFSET_LLR * SCALE / step))
+    # Offset min-sum f and requantized g, alike at every depth
+    offset = round(OFFSET_LLR * SCALE / step)
     f_table = np.zeros((8, 8), dtype=np.int64)
     g_table = np.zeros((2, 8, 8), dtype=np.int64)
     for a in range(8):
         for b in range(8):
             f_table[a, b] = min(max(min(a, b) - offset, 0), classes - 1)
             for agree in range(2):
-                value = (b + 0.5) * step + (1 if agree else -1) * (a + 0.5) * step
+                value = (b + Fraction(1, 2)) * step + (1 if agree else -1) * (a + Fraction(1, 2)) * step
                 g_table[agree, a, b] = (8 if value < 0 else 0) | requantize(value)
 
     table_set = image.TableSet(three_bit=three_bit)
     table_set.thresholds = thresholds + [THRESHOLD_MAX] * (7 - len(thresholds))
-    table_set.metric = [int(round(METRIC_MAX * (min(m, classes - 1) + 0.5) / (classes - 0.5)))
-                        for m in range(8)]
-    table_set.f = np.repeat(f_table[None], image.STAGES, axis=0)
-    table_set.g = np.repeat(g_table[None], image.STAGES, axis=0)
+    metric = [round(METRIC_MAX * (min(m, classes - 1) + Fraction(1, 2)) / (classes - Fraction(1, 2)))
+              for m in range(8)]
+    table_set.metric = np.repeat(np.asarray([metric], dtype=np.int64), image.DEPTHS, axis=0)
+    table_set.f = np.repeat(f_table[None], image.DEPTHS, axis=0)
+    table_set.g = np.repeat(g_table[None], image.DEPTHS, axis=0)
     return table_set, step, offset
 
 
@@ -174,12 +295,13 @@ def uniform_set(mean_magnitude, three_bit):
 
 MIX_LEVELS = (1, 2, 4, 8, 16)
 MIX_SIZES = (12, 24, 40, 64, 100, 140)
-MIX_SPREAD_DB = 2.0
-MIX_FLOOR = 1e-3
+MIX_SPREAD_DB = 2
+MIX_FLOOR = Decimal("0.001")
 OPERATING_SC_BLER = 0.2
 RECOVERED_MAX = 511
 SHORTENED = -1
 TERMINAL_SIZE_MAX = 32
+THIN_DEPTH_POSITIONS = 512
 
 
 @dataclass
@@ -190,7 +312,7 @@ class MixCode:
     frozen: np.ndarray
     relevant: dict
     terminal: list
-    operating_snr: float = 0.0
+    operating_snr: Fraction = Fraction(0)
 
 
 def repeat_counts(params):
@@ -228,18 +350,16 @@ def node_class(frozen):
 
 
 def decode_tree(frozen, n):
-    """Positions per level that the decoder computes, and the terminal nodes"""
+    """Positions per level that the decoder computes, and the terminal nodes (rate-0 included)"""
     N = 1 << n
-    relevant = {level: np.zeros(N) for level in range(n + 1)}
-    relevant[n][:] = 1.0
+    relevant = {level: np.zeros(N, dtype=np.int64) for level in range(n + 1)}
+    relevant[n][:] = 1
     terminal = []
 
     def visit(level, offset):
         size = 1 << level
         kind = node_class(frozen[offset : offset + size])
-        if kind == "rate0":
-            return
-        relevant[level][offset : offset + size] = 1.0
+        relevant[level][offset : offset + size] = 1
         if kind != "generic":
             terminal.append((level, offset))
             return
@@ -273,20 +393,20 @@ def ga_sc_bler(code, snr_db):
         a, b = pairs[:, 0], pairs[:, 1]
         left = ga_phi_inverse(1 - (1 - ga_phi(a)) * (1 - ga_phi(b)))
         llr = np.stack([left, a + b], axis=1).reshape(-1)
-    erfc = np.frompyfunc(math.erfc, 1, 1)
-    errors = 0.5 * erfc(np.sqrt(llr[~code.frozen] / 4)).astype(np.float64)
-    return min(float(errors.sum()), 1.0)
+    errors = [0.5 * math.erfc(math.sqrt(value / 4)) for value in llr[~code.frozen]]
+    return min(math.fsum(errors), 1.0)
 
 
 def operating_snr(code):
+    """SNR of the code's SC operating point, on a 2^-10 dB grid"""
     low, high = -20.0, 20.0
-    for _ in range(30):
+    for _ in range(50):
         middle = (low + high) / 2
         if ga_sc_bler(code, middle) > OPERATING_SC_BLER:
             low = middle
         else:
             high = middle
-    return (low + high) / 2
+    return Fraction(to_grid((low + high) / 2, SNR_BITS, 20, "operating SNR"), 1 << SNR_BITS)
 
 
 def mix_codes():
@@ -307,241 +427,349 @@ def mix_codes():
 
 
 def mix_weights(codes, snr_db):
-    """Share of each code at one SNR, highest for codes whose 1% point is near"""
-    distance = np.array([(snr_db - code.operating_snr) / MIX_SPREAD_DB for code in codes])
-    weight = np.exp(-0.5 * (distance ** 2 - (distance ** 2).min()))
-    weight = weight / weight.sum() + MIX_FLOOR
-    return weight / weight.sum()
+    """Share of each code at one SNR in units of 2^-20, highest for codes whose 1% point is near"""
+    with localcontext(DECIMAL):
+        operating = [Decimal(c.operating_snr.numerator) / c.operating_snr.denominator for c in codes]
+        squares = [((snr_db - point) / MIX_SPREAD_DB) ** 2 for point in operating]
+        nearest = min(squares)
+        weights = [(-(square - nearest) / 2).exp() for square in squares]
+        total = sum(weights)
+        weights = [weight / total + MIX_FLOOR for weight in weights]
+        total = sum(weights)
+        return [int((weight / total * (1 << WEIGHT_BITS)).to_integral_value(ROUND_FLOOR))
+                for weight in weights]
 
 
 # Information-bottleneck sets
 
-def recovered_channel(mean_magnitude, repeats):
-    """Correct-sign and wrong-sign probability of |v| = 0..511 for a sum of repeats LLRs"""
-    pmf = value_pmf(llr_mean_for(mean_magnitude))
+def recovered_channel(pmf, repeats):
+    """Correct-sign and wrong-sign mass of |v| = 0..511 for a sum of repeats values, units 2^-31"""
     total = pmf
     for _ in range(repeats - 1):
-        total = np.convolve(total, pmf)
+        total = np.convolve(total, pmf) >> PROBABILITY_BITS
     middle = len(total) // 2
-    correct = np.zeros(RECOVERED_MAX + 1)
-    wrong = np.zeros(RECOVERED_MAX + 1)
+    correct = np.zeros(RECOVERED_MAX + 1, dtype=np.int64)
+    wrong = np.zeros(RECOVERED_MAX + 1, dtype=np.int64)
     count = min(middle, RECOVERED_MAX) + 1
-    correct[:count] = total[middle : middle + count]
-    wrong[:count] = total[middle::-1][:count]
-    correct[0] = wrong[0] = total[middle] / 2.0
+    correct[:count] = 2 * total[middle : middle + count]
+    wrong[:count] = 2 * total[middle::-1][:count]
+    correct[0] = wrong[0] = total[middle]
     return correct, wrong
 
 
+def compare_llr(first, second):
+    """Order of two (correct, wrong, index) cells by exact LLR, ties by index"""
+    left = first[0] * second[1]
+    right = second[0] * first[1]
+    if left != right:
+        return -1 if left < right else 1
+    return -1 if first[2] < second[2] else 1
+
+
 def cell_map(right, wrong, fallback, classes):
-    """Class of every cell by information-bottleneck clustering on its LLR"""
-    weight = right + wrong
-    used = weight > 1e-12 * weight.sum()
-    llr = np.where(used, llr_of(right, wrong), fallback)
-    order = np.flatnonzero(used)
-    order = order[np.argsort(llr[order], kind="stable")]
-    starts = cluster(right[order], wrong[order], classes)
-    edges = [(llr[order[s - 1]] + llr[order[s]]) / 2.0 for s in starts[1:]]
-    return np.searchsorted(np.asarray(edges), llr, side="right")
+    """Class of every cell by information-bottleneck clustering on its LLR.
+
+    right and wrong are Python integers. Cells with no weight take the class of their
+    fallback LLR (units 2^-24) among the class edges.
+    """
+    total = sum(right) + sum(wrong)
+    used = [(r + w) << USED_SHARE_BITS > total for r, w in zip(right, wrong)]
+    order = sorted(((right[i], wrong[i], i) for i in range(len(right)) if used[i]),
+                   key=functools.cmp_to_key(compare_llr))
+    labels = np.zeros(len(right), dtype=np.int64)
+    edges = []
+    if not order:
+        return labels
+    masses = normalize([cell[0] for cell in order] + [cell[1] for cell in order])
+    starts = cluster(masses[: len(order)], masses[len(order) :], classes)
+    ends = starts[1:] + [len(order)]
+    cell_llr = llr_fixed(masses[: len(order)], masses[len(order) :])
+    for label, (start, end) in enumerate(zip(starts, ends)):
+        for position in range(start, end):
+            labels[order[position][2]] = label
+        if label:
+            edges.append((int(cell_llr[start - 1]) + int(cell_llr[start])) // 2)
+    for i in range(len(right)):
+        if not used[i]:
+            labels[i] = int(np.searchsorted(np.asarray(edges, dtype=np.int64), fallback[i],
+                                            side="right"))
+    return labels
 
 
 def pooled_llrs(correct, wrong):
-    """Class LLRs, with empty classes placed just above their lower neighbours"""
-    llrs = llr_of(correct, wrong)
+    """Class LLRs in units of 2^-24, with empty classes placed just above their lower neighbours"""
+    masses = normalize(list(correct) + list(wrong))
+    llrs = llr_fixed(masses[: len(correct)], masses[len(correct) :])
     for m in range(len(llrs)):
-        if correct[m] + wrong[m] < 1e-30:
-            llrs[m] = 0.0 if m == 0 else llrs[m - 1] + 1.0
+        if correct[m] + wrong[m] == 0:
+            llrs[m] = 0 if m == 0 else llrs[m - 1] + (1 << LOG_BITS)
     return llrs
 
 
-def ib_set(mean_magnitude, three_bit, codes):
-    """Set for the codes that reach their 1% point near this mean magnitude"""
+def expand(table, classes):
+    """8x8 table from a classes x classes one, clamping unused magnitudes"""
+    index = np.minimum(np.arange(8), classes - 1)
+    return table[np.ix_(index, index)]
+
+
+def class_sums(labels, values, classes):
+    """Integer sums of values by label"""
+    sums = np.zeros(classes, dtype=np.int64)
+    np.add.at(sums, labels, values)
+    return sums
+
+
+def python_ints(array):
+    return [int(value) for value in np.asarray(array).ravel()]
+
+
+def pool(weights, values):
+    """Weighted column sums as Python integers (weights times values stay below 2^63)"""
+    return [int(v) for v in weights @ values]
+
+
+def ib_set(pmf, three_bit, codes, weights):
+    """Set for the codes that reach their 1% point near this channel"""
     classes = 4 if three_bit else 8
-    snr_db = 10 * math.log10(llr_mean_for(mean_magnitude) / 2.0)
-    weights = mix_weights(codes, snr_db)
+    share_of = [weights[index] << (image.DEPTHS - code.n) for index, code in enumerate(codes)]
 
     # Quantizer on the recovered |v| of the code mix
     channels = {}
-    mix_correct = np.zeros(RECOVERED_MAX + 1)
-    mix_wrong = np.zeros(RECOVERED_MAX + 1)
-    for code, weight in zip(codes, weights):
+    mix_correct = np.zeros(RECOVERED_MAX + 1, dtype=np.int64)
+    mix_wrong = np.zeros(RECOVERED_MAX + 1, dtype=np.int64)
+    for index, code in enumerate(codes):
         for repeats in np.unique(code.repeats[code.repeats > 0]):
+            repeats = int(repeats)
             if repeats not in channels:
-                channels[repeats] = recovered_channel(mean_magnitude, int(repeats))
-            share = weight * np.mean(code.repeats == repeats)
+                channels[repeats] = recovered_channel(pmf, repeats)
+            share = share_of[index] * int(np.count_nonzero(code.repeats == repeats))
             mix_correct += share * channels[repeats][0]
             mix_wrong += share * channels[repeats][1]
-    support = int(np.flatnonzero(mix_correct + mix_wrong > 1e-12)[-1]) + 1
+    mix_correct >>= PROBABILITY_BITS
+    mix_wrong >>= PROBABILITY_BITS
+    support = int(np.flatnonzero(mix_correct + mix_wrong)[-1]) + 1
     starts = cluster(mix_correct[:support], mix_wrong[:support], classes)
     thresholds = [int(s) for s in starts[1:]]
     labels = np.searchsorted(np.asarray(thresholds), np.arange(RECOVERED_MAX + 1), side="right")
 
-    # Channel classes of every d position
+    # Channel classes of every d position, units 2^-30
     def channel_classes(code):
-        correct = np.zeros((len(code.repeats), classes))
-        wrong = np.zeros((len(code.repeats), classes))
-        correct[code.repeats == 0, 0] = wrong[code.repeats == 0, 0] = 0.5
-        correct[code.repeats == SHORTENED, classes - 1] = 1.0
-        for repeats in channels:
+        correct = np.zeros((len(code.repeats), classes), dtype=np.int64)
+        wrong = np.zeros((len(code.repeats), classes), dtype=np.int64)
+        correct[code.repeats == 0, 0] = wrong[code.repeats == 0, 0] = ONE // 2
+        correct[code.repeats == SHORTENED, classes - 1] = ONE
+        for repeats, (channel_correct, channel_wrong) in channels.items():
             rows = code.repeats == repeats
-            correct[rows] = np.bincount(labels, channels[repeats][0], classes)
-            wrong[rows] = np.bincount(labels, channels[repeats][1], classes)
+            correct[rows] = class_sums(labels, channel_correct, classes) >> 1
+            wrong[rows] = class_sums(labels, channel_wrong, classes) >> 1
         return correct, wrong
 
-    # Track the class distribution of every position of every code down the tree
-    states = {}
-    f_tables = np.zeros((image.STAGES, 8, 8), dtype=np.int64)
-    g_tables = np.zeros((image.STAGES, 2, 8, 8), dtype=np.int64)
-    metric_correct = np.zeros(classes)
-    metric_wrong = np.zeros(classes)
+    states = [channel_classes(code) for code in codes]
+    f_tables = np.zeros((image.DEPTHS, 8, 8), dtype=np.int64)
+    g_tables = np.zeros((image.DEPTHS, 2, 8, 8), dtype=np.int64)
+    terminal_llrs = []
 
-    def collect_terminal(index, level):
-        code, weight = codes[index], weights[index]
-        correct, wrong = states[index]
-        for node_level, offset in code.terminal:
-            if node_level == level:
-                span = slice(offset, offset + (1 << level))
-                metric_correct[:] += weight / len(code.repeats) * correct[span].sum(0)
-                metric_wrong[:] += weight / len(code.repeats) * wrong[span].sum(0)
+    for depth in range(1, image.DEPTHS + 1):
+        active = [index for index, code in enumerate(codes) if code.n >= depth]
 
-    for stage in range(image.STAGES, 0, -1):
-        half = 1 << (stage - 1)
-        # Start the codes whose root is at this stage
-        for index, code in enumerate(codes):
-            if code.n == stage:
-                states[index] = channel_classes(code)
-                collect_terminal(index, stage)
-
-        # Pool the cells of every code that computes this stage
-        f_right = np.zeros((classes, classes))
-        f_wrong = np.zeros((classes, classes))
-        g_right = np.zeros((2, classes, classes))
-        g_wrong = np.zeros((2, classes, classes))
-        input_correct = np.zeros(classes)
-        input_wrong = np.zeros(classes)
-        cells = {}
-        for index, (correct, wrong) in states.items():
-            code, weight = codes[index], weights[index] / len(codes[index].repeats)
+        # Gather the (a, b) pairs of every code that reaches this depth
+        rows = {"ca": [], "wa": [], "cb": [], "wb": [], "left": [], "right": []}
+        parent_weight, parent_correct, parent_wrong, segments = [], [], [], []
+        for index in active:
+            code, (correct, wrong) = codes[index], states[index]
+            half = 1 << (code.n - depth)
             c = correct.reshape(-1, 2, half, classes)
             w = wrong.reshape(-1, 2, half, classes)
-            ca, cb = c[:, 0, :, :, None], c[:, 1, :, None, :]
-            wa, wb = w[:, 0, :, :, None], w[:, 1, :, None, :]
-            f_cells = (ca * cb + wa * wb, ca * wb + wa * cb)
+            use = code.relevant[code.n - depth].reshape(-1, 2, half)
+            rows["ca"].append(c[:, 0].reshape(-1, classes))
+            rows["cb"].append(c[:, 1].reshape(-1, classes))
+            rows["wa"].append(w[:, 0].reshape(-1, classes))
+            rows["wb"].append(w[:, 1].reshape(-1, classes))
+            rows["left"].append(share_of[index] * use[:, 0].ravel())
+            rows["right"].append(share_of[index] * use[:, 1].ravel())
+            parent_weight.append(share_of[index] * code.relevant[code.n - depth + 1])
+            parent_correct.append(correct)
+            parent_wrong.append(wrong)
+            segments.append(len(correct) // 2)
+        ca, cb, wa, wb, left, right = (np.concatenate(rows[key]) for key in
+                                       ("ca", "cb", "wa", "wb", "left", "right"))
 
-            # Index g cells by agree and measure them against the sign of b
-            g_cells = (np.stack([wa * cb, ca * cb], axis=2), np.stack([ca * wb, wa * wb], axis=2))
-            use = code.relevant[stage - 1].reshape(-1, 2, half)
-            left = weight * use[:, 0, :, None, None]
-            right = weight * use[:, 1, :, None, None, None]
-            f_right += (left * f_cells[0]).sum((0, 1))
-            f_wrong += (left * f_cells[1]).sum((0, 1))
-            g_right += (right * g_cells[0]).sum((0, 1))
-            g_wrong += (right * g_cells[1]).sum((0, 1))
-            parent = weight * code.relevant[stage]
-            input_correct += (parent[:, None] * correct).sum(0)
-            input_wrong += (parent[:, None] * wrong).sum(0)
-            cells[index] = (f_cells, g_cells)
+        def outer(x, y):
+            return (x[:, :, None] * y[:, None, :]).reshape(len(x), -1)
 
-        # Design f and g from the pooled cells
-        input_llr = pooled_llrs(input_correct, input_wrong)
+        # Joint masses of f cells and of g cells, the latter indexed by agree and
+        # measured against the sign of b
+        f_cells = (outer(ca, cb) + outer(wa, wb), outer(ca, wb) + outer(wa, cb))
+        g_cells = (np.concatenate([outer(wa, cb), outer(ca, cb)], axis=1),
+                   np.concatenate([outer(ca, wb), outer(wa, wb)], axis=1))
+        f_right = pool(left, f_cells[0] >> CELL_SHIFT)
+        f_wrong = pool(left, f_cells[1] >> CELL_SHIFT)
+        g_right = pool(right, g_cells[0] >> CELL_SHIFT)
+        g_wrong = pool(right, g_cells[1] >> CELL_SHIFT)
+        parent_weight = np.concatenate(parent_weight)
+        input_llr = pooled_llrs(pool(parent_weight, np.concatenate(parent_correct)),
+                                pool(parent_weight, np.concatenate(parent_wrong)))
+
+        # Design f and g from the pooled cells, or reuse those of the depth above when
+        # too few positions of the mix reach this depth to shape a table
+        thin = sum(int(codes[index].relevant[codes[index].n - depth].sum())
+                   for index in active) < THIN_DEPTH_POSITIONS
         l_a, l_b = input_llr[:, None], input_llr[None, :]
-        f_map = cell_map(f_right.ravel(), f_wrong.ravel(), boxplus(l_a, l_b).ravel(),
-                         classes).reshape(classes, classes)
-        g_fallback = np.stack([l_b - l_a, l_b + l_a])
-        g_sign = np.where(g_right + g_wrong > 1e-12 * (g_right + g_wrong).sum(),
-                          g_wrong > g_right, g_fallback < 0).astype(np.int64)
-        folded_right = np.where(g_sign == 1, g_wrong, g_right)
-        folded_wrong = np.where(g_sign == 1, g_right, g_wrong)
-        g_map = cell_map(folded_right.ravel(), folded_wrong.ravel(), np.abs(g_fallback).ravel(),
-                         classes).reshape(2, classes, classes)
-        f_tables[stage - 1] = expand(f_map, classes)
+        f_map = cell_map(f_right, f_wrong, np.minimum(l_a, l_b).ravel(), classes)
+        g_fallback = np.stack([l_b - l_a, l_b + l_a]).ravel()
+        g_total = sum(g_right) + sum(g_wrong)
+        g_sign = np.zeros(2 * classes ** 2, dtype=np.int64)
+        for cell in range(2 * classes ** 2):
+            if (g_right[cell] + g_wrong[cell]) << USED_SHARE_BITS > g_total:
+                g_sign[cell] = int(g_wrong[cell] > g_right[cell])
+            else:
+                g_sign[cell] = int(g_fallback[cell] < 0)
+        folded_right = [g_wrong[i] if g_sign[i] else g_right[i] for i in range(len(g_sign))]
+        folded_wrong = [g_right[i] if g_sign[i] else g_wrong[i] for i in range(len(g_sign))]
+        g_map = cell_map(folded_right, folded_wrong, np.abs(g_fallback), classes)
+        if thin:
+            f_map, g_map, g_sign = previous
+        previous = (f_map, g_map, g_sign)
+        f_tables[depth - 1] = expand(f_map.reshape(classes, classes), classes)
+        signed = ((g_sign << 3) | g_map).reshape(2, classes, classes)
         for agree in range(2):
-            g_tables[stage - 1, agree] = expand((g_sign[agree] << 3) | g_map[agree], classes)
+            g_tables[depth - 1, agree] = expand(signed[agree], classes)
 
         # Move every code to its children
-        f_onehot = np.eye(classes)[f_map.ravel()]
-        g_onehot = np.eye(classes)[g_map.ravel()]
-        for index, (f_cells, g_cells) in cells.items():
-            shape = f_cells[0].shape[:2] + (-1,)
-            g_folded = (np.where(g_sign == 1, g_cells[1], g_cells[0]),
-                        np.where(g_sign == 1, g_cells[0], g_cells[1]))
-            left_correct = f_cells[0].reshape(shape) @ f_onehot
-            left_wrong = f_cells[1].reshape(shape) @ f_onehot
-            right_correct = g_folded[0].reshape(shape) @ g_onehot
-            right_wrong = g_folded[1].reshape(shape) @ g_onehot
-            correct = np.stack([left_correct, right_correct], axis=1).reshape(-1, classes)
-            wrong = np.stack([left_wrong, right_wrong], axis=1).reshape(-1, classes)
-            states[index] = (correct, wrong)
-            collect_terminal(index, stage - 1)
+        f_onehot = np.eye(classes, dtype=np.int64)[f_map]
+        g_onehot = np.eye(classes, dtype=np.int64)[g_map]
+        flip = g_sign[None] == 1
+        left_correct = (f_cells[0] @ f_onehot) >> PROBABILITY_BITS
+        left_wrong = (f_cells[1] @ f_onehot) >> PROBABILITY_BITS
+        right_correct = (np.where(flip, g_cells[1], g_cells[0]) @ g_onehot) >> PROBABILITY_BITS
+        right_wrong = (np.where(flip, g_cells[0], g_cells[1]) @ g_onehot) >> PROBABILITY_BITS
+        offset = 0
+        terminal_weight, all_weight, child_correct, child_wrong = [], [], [], []
+        for index, count in zip(active, segments):
+            code = codes[index]
+            half = 1 << (code.n - depth)
+            span = slice(offset, offset + count)
+            offset += count
+            correct = np.stack([left_correct[span].reshape(-1, half, classes),
+                                right_correct[span].reshape(-1, half, classes)], axis=1)
+            wrong = np.stack([left_wrong[span].reshape(-1, half, classes),
+                              right_wrong[span].reshape(-1, half, classes)], axis=1)
+            states[index] = (correct.reshape(-1, classes), wrong.reshape(-1, classes))
 
-    # Metric from the class LLRs at the terminal nodes
-    terminal_llr = pooled_llrs(metric_correct, metric_wrong)
-    terminal_llr = np.maximum.accumulate(np.maximum(terminal_llr, 0.0))
-    units = METRIC_MAX / max(terminal_llr.max(), 1e-3)
-    metric = np.clip(np.round(terminal_llr * units), 1, METRIC_MAX).astype(np.int64)
+            # Weigh the terminal nodes at this depth for the metric
+            level = code.n - depth
+            mask = np.zeros(1 << code.n, dtype=np.int64)
+            for node_level, node_offset in code.terminal:
+                if node_level == level:
+                    mask[node_offset : node_offset + (1 << level)] = 1
+            terminal_weight.append(share_of[index] * mask)
+            all_weight.append(share_of[index] * code.relevant[level])
+            child_correct.append(states[index][0])
+            child_wrong.append(states[index][1])
+        child_correct = np.concatenate(child_correct)
+        child_wrong = np.concatenate(child_wrong)
+        weight = np.concatenate(terminal_weight)
+
+        # Depths without terminal nodes take the class LLRs of all their positions
+        if not weight.any():
+            weight = np.concatenate(all_weight)
+        if thin:
+            terminal_llrs.append(terminal_llrs[-1])
+        else:
+            terminal_llrs.append(pooled_llrs(pool(weight, child_correct),
+                                             pool(weight, child_wrong)))
+
+    # Metric from the class LLRs at the terminal nodes, one scale for every depth
+    terminal_llrs = [np.maximum.accumulate(np.minimum(np.maximum(llrs, 0), METRIC_LLR_LIMIT))
+                     for llrs in terminal_llrs]
+    top = max(max(int(llrs[-1]) for llrs in terminal_llrs), 1)
+    metric = np.zeros((image.DEPTHS, 8), dtype=np.int64)
+    for depth, llrs in enumerate(terminal_llrs):
+        for m in range(8):
+            value = int(llrs[min(m, classes - 1)])
+            metric[depth, m] = min(max((2 * METRIC_MAX * value + top) // (2 * top), 1), METRIC_MAX)
 
     table_set = image.TableSet(three_bit=three_bit)
     table_set.thresholds = [min(t, THRESHOLD_MAX) for t in thresholds] + \
         [THRESHOLD_MAX] * (7 - len(thresholds))
-    table_set.metric = [int(metric[min(m, classes - 1)]) for m in range(8)]
+    table_set.metric = metric
     table_set.f = f_tables
     table_set.g = g_tables
-    return table_set, snr_db
+    return table_set
 
 
 # Termination thresholds
 
 def load_termination(path=TERMINATION_FILE):
-    """C1 to C3 of every family and set, as calibrated with the bit-exact model"""
-    thresholds = {}
+    """C1 to C3 by family, set and code class, 65535 where no line is given"""
+    thresholds = {(family, index): np.full((image.CODE_CLASSES, image.CHECKPOINTS),
+                                           image.DISABLED_TERMINATION, dtype=np.int64)
+                  for family in FAMILIES for index in range(SET_COUNT)}
+    seen = set()
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         fields = line.split("#")[0].split()
         if not fields:
             continue
-        if len(fields) != 5:
-            raise ValueError(f"{path}:{number}: expected family, set and three thresholds")
-        values = [int(field) for field in fields[2:]]
+        where = f"{path}:{number}"
+        if len(fields) != 6:
+            raise ValueError(f"{where}: expected family, set, class and three thresholds")
+        family = fields[0]
+        try:
+            index, code_class = int(fields[1]), int(fields[2])
+            values = [int(field) for field in fields[3:]]
+        except ValueError:
+            raise ValueError(f"{where}: set, class and thresholds must be decimal integers") from None
+        if family not in FAMILIES:
+            raise ValueError(f"{where}: unknown family {family}")
+        if not 0 <= index < SET_COUNT or not 0 <= code_class < image.CODE_CLASSES:
+            raise ValueError(f"{where}: set or class out of range")
         if any(not 0 <= value <= image.DISABLED_TERMINATION for value in values):
-            raise ValueError(f"{path}:{number}: threshold outside 16 bits")
-        thresholds[(fields[0], int(fields[1]))] = values
+            raise ValueError(f"{where}: threshold outside 16 bits")
+        if (family, index, code_class) in seen:
+            raise ValueError(f"{where}: second line for {family} set {index} class {code_class}")
+        seen.add((family, index, code_class))
+        thresholds[(family, index)][code_class] = values
     return thresholds
 
 
 def generate(output, report=print, termination_path=TERMINATION_FILE):
     output = Path(output)
     output.mkdir(parents=True, exist_ok=True)
-    means = set_means()
-    codes = mix_codes()
     termination = load_termination(termination_path)
+    codes = mix_codes()
+    report(f"{len(codes)} codes in the mix")
 
-    def thresholds(kind, index):
-        if (kind, index) not in termination:
-            raise ValueError(f"no termination thresholds for {kind} set {index}")
-        return termination[(kind, index)]
-
-    for index, mean in enumerate(means):
+    for index, mean in enumerate(set_means()):
+        llr_mean = llr_mean_for(float(mean))
+        pmf = value_pmf(llr_mean)
+        snr_db = snr_of(llr_mean)
+        weights = mix_weights(codes, snr_db)
         for three_bit in (False, True):
             bits = 3 if three_bit else 4
-            table_set, step, offset = uniform_set(mean, three_bit)
-            table_set.termination = thresholds(f"uniform{bits}", index)
+            count = 2 ** (bits - 1) - 1
+            table_set, step, offset = uniform_set(pmf, three_bit)
+            table_set.termination = termination[(f"uniform{bits}", index)]
             (output / f"uniform{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
-            report(f"set {index:2d} mean |LLR| {mean:6.2f}: uniform{bits} step {step:5.2f} "
-                   f"offset {offset} thresholds {table_set.thresholds[:2 ** (bits - 1) - 1]}")
-            table_set, snr_db = ib_set(mean, three_bit, codes)
-            table_set.termination = thresholds(f"ib{bits}", index)
+            report(f"set {index:2d} mean |v| {float(mean):6.2f}: uniform{bits} step {float(step):5.2f} "
+                   f"offset {offset} thresholds {table_set.thresholds[:count]}")
+            table_set = ib_set(pmf, three_bit, codes, weights)
+            table_set.termination = termination[(f"ib{bits}", index)]
             (output / f"ib{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
-            report(f"set {index:2d} mean |LLR| {mean:6.2f}: ib{bits} at {snr_db:6.2f} dB thresholds "
-                   f"{table_set.thresholds[:2 ** (bits - 1) - 1]} metric {table_set.metric} "
-                   f"termination {table_set.termination}")
-    codes = boundary_codes(means)
+            report(f"set {index:2d} mean |v| {float(mean):6.2f}: ib{bits} at {float(snr_db):6.2f} dB "
+                   f"thresholds {table_set.thresholds[:count]} "
+                   f"metric {[list(row[:count + 1]) for row in table_set.metric.tolist()]}")
+    codes = boundary_codes()
     (output / "boundaries.txt").write_text("".join(f"{code}\n" for code in codes))
     report(f"boundaries {codes}")
+    report("smallest distance to a rounding edge, grid units: "
+           + ", ".join(f"{name} {value:.2e}" for name, value in sorted(margins.items())))
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--output", default=str(Path(__file__).resolve().parent / "images"))
     parser.add_argument("--termination", default=str(TERMINATION_FILE),
-                        help="calibrated C1 to C3 per family and set")
+                        help="calibrated C1 to C3 per family, set and code class")
     args = parser.parse_args(argv)
     generate(args.output, termination_path=args.termination)
     return 0

@@ -7,8 +7,10 @@ import numpy as np
 
 IMAGE_BYTES = 1024
 BEAT_BITS = 128
-STAGES = 9
+DEPTHS = 9
 MAGNITUDES = 8
+CODE_CLASSES = 9
+CHECKPOINTS = 3
 CRC_BYTE = 1008
 DISABLED_TERMINATION = 0xFFFF
 
@@ -16,33 +18,42 @@ DISABLED_TERMINATION = 0xFFFF
 MODE_BIT = 0
 THRESHOLD_BIT = 16
 THRESHOLD_WIDTH = 10
-METRIC_BIT = BEAT_BITS
-METRIC_WIDTH = 6
-TERMINATION_BIT = BEAT_BITS + 48
-TERMINATION_WIDTH = 16
-STAGE_BIT = 2 * BEAT_BITS
-STAGE_BITS = 6 * BEAT_BITS
+DEPTH_BIT = 2 * BEAT_BITS
+DEPTH_BITS = 6 * BEAT_BITS
 F_WIDTH = 3
 G_BIT = 192
 G_WIDTH = 4
+TAIL_BIT = 56 * BEAT_BITS
+METRIC_BITS = 48
+METRIC_WIDTH = 6
+TERMINATION_BIT = 432
+TERMINATION_BITS = 48
+TERMINATION_WIDTH = 16
 
 
 @dataclass
 class TableSet:
-    """One set. g holds 4-bit indices (bit 3 sign, bits 2:0 magnitude)."""
+    """One set. Arrays are indexed by depth - 1, and g holds 4-bit indices (bit 3 sign).
+
+    pack() broadcasts a metric of 8 entries to every depth and a termination row of three
+    thresholds to every code class.
+    """
 
     three_bit: bool = False
     thresholds: list = field(default_factory=lambda: [0] * 7)
-    metric: list = field(default_factory=lambda: [0] * MAGNITUDES)
-    termination: list = field(default_factory=lambda: [DISABLED_TERMINATION] * 3)
-    f: np.ndarray = field(default_factory=lambda: np.zeros((STAGES, 8, 8), dtype=np.int64))
-    g: np.ndarray = field(default_factory=lambda: np.zeros((STAGES, 2, 8, 8), dtype=np.int64))
+    metric: np.ndarray = field(
+        default_factory=lambda: np.zeros((DEPTHS, MAGNITUDES), dtype=np.int64))
+    termination: np.ndarray = field(
+        default_factory=lambda: np.full((CODE_CLASSES, CHECKPOINTS), DISABLED_TERMINATION,
+                                        dtype=np.int64))
+    f: np.ndarray = field(default_factory=lambda: np.zeros((DEPTHS, 8, 8), dtype=np.int64))
+    g: np.ndarray = field(default_factory=lambda: np.zeros((DEPTHS, 2, 8, 8), dtype=np.int64))
 
-    def g_sign(self, stage, agree, a, b):
-        return int(self.g[stage - 1, agree, a, b]) >> 3
+    def g_sign(self, depth, agree, a, b):
+        return int(self.g[depth - 1, agree, a, b]) >> 3
 
-    def g_magnitude(self, stage, agree, a, b):
-        return int(self.g[stage - 1, agree, a, b]) & 7
+    def g_magnitude(self, depth, agree, a, b):
+        return int(self.g[depth - 1, agree, a, b]) & 7
 
 
 def _put(word, value, position, width):
@@ -56,32 +67,54 @@ def _get(word, position, width):
     return (word >> position) & ((1 << width) - 1)
 
 
-def f_position(stage, a, b):
-    return STAGE_BIT + STAGE_BITS * (stage - 1) + F_WIDTH * (8 * a + b)
+def f_position(depth, a, b):
+    return DEPTH_BIT + DEPTH_BITS * (depth - 1) + F_WIDTH * (8 * a + b)
 
 
-def g_position(stage, agree, a, b):
-    return STAGE_BIT + STAGE_BITS * (stage - 1) + G_BIT + G_WIDTH * (64 * agree + 8 * a + b)
+def g_position(depth, agree, a, b):
+    return DEPTH_BIT + DEPTH_BITS * (depth - 1) + G_BIT + G_WIDTH * (64 * agree + 8 * a + b)
+
+
+def metric_position(depth, magnitude):
+    return TAIL_BIT + METRIC_BITS * (depth - 1) + METRIC_WIDTH * magnitude
+
+
+def termination_position(code_class, checkpoint):
+    return (TAIL_BIT + TERMINATION_BIT + TERMINATION_BITS * code_class
+            + TERMINATION_WIDTH * (checkpoint - 1))
+
+
+def code_class(n, k):
+    """Code class of a pair from log2 N and K"""
+    return 3 * (n - 7) + (0 if k <= 56 else 1 if k <= 100 else 2)
 
 
 def pack(table_set):
     """1,024-byte image with its CRC-32"""
+    metric = np.broadcast_to(np.asarray(table_set.metric, dtype=np.int64), (DEPTHS, MAGNITUDES))
+    termination = np.broadcast_to(np.asarray(table_set.termination, dtype=np.int64),
+                                  (CODE_CLASSES, CHECKPOINTS))
     word = _put(0, int(table_set.three_bit), MODE_BIT, 1)
     for t, threshold in enumerate(table_set.thresholds):
         word = _put(word, threshold, THRESHOLD_BIT + THRESHOLD_WIDTH * t, THRESHOLD_WIDTH)
-    for m, penalty in enumerate(table_set.metric):
-        word = _put(word, penalty, METRIC_BIT + METRIC_WIDTH * m, METRIC_WIDTH)
-    for c, threshold in enumerate(table_set.termination):
-        word = _put(word, threshold, TERMINATION_BIT + TERMINATION_WIDTH * c, TERMINATION_WIDTH)
 
-    # Stage blocks
-    for stage in range(1, STAGES + 1):
+    # Depth blocks
+    for depth in range(1, DEPTHS + 1):
         for a in range(8):
             for b in range(8):
-                word = _put(word, table_set.f[stage - 1, a, b], f_position(stage, a, b), F_WIDTH)
+                word = _put(word, table_set.f[depth - 1, a, b], f_position(depth, a, b), F_WIDTH)
                 for agree in range(2):
-                    word = _put(word, table_set.g[stage - 1, agree, a, b],
-                                g_position(stage, agree, a, b), G_WIDTH)
+                    word = _put(word, table_set.g[depth - 1, agree, a, b],
+                                g_position(depth, agree, a, b), G_WIDTH)
+
+    # Tail block
+    for depth in range(1, DEPTHS + 1):
+        for m in range(MAGNITUDES):
+            word = _put(word, metric[depth - 1, m], metric_position(depth, m), METRIC_WIDTH)
+    for c in range(CODE_CLASSES):
+        for k in range(1, CHECKPOINTS + 1):
+            word = _put(word, termination[c, k - 1], termination_position(c, k),
+                        TERMINATION_WIDTH)
 
     data = bytearray(word.to_bytes(IMAGE_BYTES, "little"))
     data[CRC_BYTE : CRC_BYTE + 4] = zlib.crc32(bytes(data[:CRC_BYTE])).to_bytes(4, "little")
@@ -107,17 +140,20 @@ def parse(data, check_crc=True):
         three_bit=bool(_get(word, MODE_BIT, 1)),
         thresholds=[_get(word, THRESHOLD_BIT + THRESHOLD_WIDTH * t, THRESHOLD_WIDTH)
                     for t in range(7)],
-        metric=[_get(word, METRIC_BIT + METRIC_WIDTH * m, METRIC_WIDTH) for m in range(8)],
-        termination=[_get(word, TERMINATION_BIT + TERMINATION_WIDTH * c, TERMINATION_WIDTH)
-                     for c in range(3)],
     )
-    for stage in range(1, STAGES + 1):
+    for depth in range(1, DEPTHS + 1):
         for a in range(8):
             for b in range(8):
-                table_set.f[stage - 1, a, b] = _get(word, f_position(stage, a, b), F_WIDTH)
+                table_set.f[depth - 1, a, b] = _get(word, f_position(depth, a, b), F_WIDTH)
                 for agree in range(2):
-                    table_set.g[stage - 1, agree, a, b] = _get(
-                        word, g_position(stage, agree, a, b), G_WIDTH)
+                    table_set.g[depth - 1, agree, a, b] = _get(
+                        word, g_position(depth, agree, a, b), G_WIDTH)
+        for m in range(MAGNITUDES):
+            table_set.metric[depth - 1, m] = _get(word, metric_position(depth, m), METRIC_WIDTH)
+    for c in range(CODE_CLASSES):
+        for k in range(1, CHECKPOINTS + 1):
+            table_set.termination[c, k - 1] = _get(word, termination_position(c, k),
+                                                   TERMINATION_WIDTH)
     return table_set
 
 
@@ -139,19 +175,21 @@ def quantize(table_set, value):
     return (8 if value < 0 else 0) | magnitude
 
 
-def f_index(table_set, stage, a, b):
+def f_index(table_set, depth, a, b):
     sign = (a ^ b) & 8
-    magnitude = clamp(table_set, int(table_set.f[stage - 1, clamp(table_set, a & 7),
+    magnitude = clamp(table_set, int(table_set.f[depth - 1, clamp(table_set, a & 7),
                                                   clamp(table_set, b & 7)]))
     return sign | magnitude
 
 
-def g_index(table_set, stage, a, b, u):
+def g_index(table_set, depth, a, b, u):
     agree = int(((a >> 3) ^ u) == (b >> 3))
-    entry = int(table_set.g[stage - 1, agree, clamp(table_set, a & 7), clamp(table_set, b & 7)])
+    entry = int(table_set.g[depth - 1, agree, clamp(table_set, a & 7), clamp(table_set, b & 7)])
     sign = (b >> 3) ^ (entry >> 3)
     return (sign << 3) | clamp(table_set, entry & 7)
 
 
-def penalty(table_set, index, decision):
-    return table_set.metric[clamp(table_set, index & 7)] if decision != (index >> 3) else 0
+def penalty(table_set, depth, index, decision):
+    if decision == (index >> 3):
+        return 0
+    return int(table_set.metric[depth - 1][clamp(table_set, index & 7)])

@@ -38,8 +38,10 @@ def test_layout():
     # Place single fields and find them at their documented bits
     table_set = image.TableSet(three_bit=True)
     table_set.thresholds = [0, 0, 0x3FF, 0, 0, 0, 0]
-    table_set.metric = [0, 0, 0, 0, 0, 0, 0, 0x21]
-    table_set.termination = [0, 0x8001, 0]
+    table_set.metric = np.zeros((9, 8), dtype=np.int64)
+    table_set.metric[5, 7] = 0x21
+    table_set.termination = np.zeros((9, 3), dtype=np.int64)
+    table_set.termination[4, 1] = 0x8001
     table_set.f[4, 2, 5] = 0b101
     table_set.g[8, 1, 7, 3] = 0b1001
     data = image.pack(table_set)
@@ -47,27 +49,44 @@ def test_layout():
     ok = bit(data, 0, 0) == 1
     ok &= all(bit(data, 0, 36 + i) == 1 for i in range(10))
     ok &= bit(data, 0, 35) == 0 and bit(data, 0, 46) == 0
-    ok &= [bit(data, 1, 42 + i) for i in range(6)] == [1, 0, 0, 0, 0, 1]
-    ok &= [bit(data, 1, 64 + i) for i in range(16)] == [1] + [0] * 14 + [1]
     f_bit = 3 * (8 * 2 + 5)
     ok &= [bit(data, 2 + 6 * 4 + f_bit // 128, f_bit % 128 + i) for i in range(3)] == [1, 0, 1]
     g_bit = 192 + 4 * (64 + 8 * 7 + 3)
     beat = 2 + 6 * 8 + g_bit // 128
     ok &= [bit(data, beat, g_bit % 128 + i) for i in range(4)] == [1, 0, 0, 1]
+    metric_bit = 48 * 5 + 6 * 7
+    ok &= [bit(data, 56 + metric_bit // 128, metric_bit % 128 + i) for i in range(6)] == \
+        [1, 0, 0, 0, 0, 1]
+    termination_bit = 432 + 48 * 4 + 16
+    ok &= [bit(data, 56 + termination_bit // 128, termination_bit % 128 + i)
+           for i in range(16)] == [1] + [0] * 14 + [1]
     ones = sum(bin(byte).count("1") for byte in data[: image.CRC_BYTE])
     check("fields sit at their documented bits", ok and ones == 1 + 10 + 2 + 2 + 2 + 2)
+
+    # Metric and thresholds of neighbouring depths and classes must not overlap
+    table_set = image.TableSet()
+    table_set.metric = np.arange(72).reshape(9, 8) % 64
+    table_set.termination = np.arange(27).reshape(9, 3) * 2021 + 3
+    parsed = image.parse(image.pack(table_set))
+    check("metric and termination tables keep their depth and class order",
+          np.array_equal(parsed.metric, table_set.metric)
+          and np.array_equal(parsed.termination, table_set.termination))
+    check("code classes follow log2 N and K",
+          [image.code_class(n, k) for n, k in ((7, 36), (7, 57), (8, 100), (8, 101), (9, 56),
+                                               (9, 164))] == [0, 1, 4, 5, 6, 8])
 
 
 def test_round_trip(rng):
     table_set = image.TableSet(three_bit=False)
     table_set.thresholds = sorted(int(x) for x in rng.integers(0, 1024, 7))
-    table_set.metric = [int(x) for x in rng.integers(0, 64, 8)]
-    table_set.termination = [int(x) for x in rng.integers(0, 1 << 16, 3)]
+    table_set.metric = rng.integers(0, 64, (9, 8))
+    table_set.termination = rng.integers(0, 1 << 16, (9, 3))
     table_set.f = rng.integers(0, 8, (9, 8, 8))
     table_set.g = rng.integers(0, 16, (9, 2, 8, 8))
     parsed = image.parse(image.pack(table_set))
-    same = (parsed.thresholds == table_set.thresholds and parsed.metric == table_set.metric
-            and parsed.termination == table_set.termination
+    same = (parsed.thresholds == table_set.thresholds
+            and np.array_equal(parsed.metric, table_set.metric)
+            and np.array_equal(parsed.termination, table_set.termination)
             and np.array_equal(parsed.f, table_set.f) and np.array_equal(parsed.g, table_set.g)
             and not parsed.three_bit)
     check("pack and parse round trip", same)
@@ -95,12 +114,36 @@ def test_crc(rng):
 def reserved_bits_clear(data):
     word = int.from_bytes(data, "little")
     mask = ((1 << 16) - 2) | (((1 << 128) - 1) ^ ((1 << 86) - 1))
-    mask |= (((1 << 128) - 1) ^ ((1 << 96) - 1)) << 128
-    for stage in range(image.STAGES):
-        mask |= (((1 << 64) - 1) << 704) << (256 + 768 * stage)
-    mask |= ((1 << (7 * 128)) - 1) << (56 * 128)
+    mask |= ((1 << 128) - 1) << 128
+    for depth in range(image.DEPTHS):
+        mask |= (((1 << 64) - 1) << 704) << (256 + 768 * depth)
+    mask |= ((1 << 32) - 1) << (56 * 128 + 864)
     mask |= (((1 << 128) - 1) ^ ((1 << 32) - 1)) << (63 * 128)
     return word & mask == 0
+
+
+def test_termination_file():
+    # The loader reads the documented lines and refuses anything else
+    with tempfile.TemporaryDirectory() as scratch:
+        path = Path(scratch) / "termination.txt"
+        path.write_text("# comment\nib4 3 6 100 200 300\nuniform3 15 0 1 2 65535\n")
+        table = gen_tables.load_termination(path)
+        ok = (table[("ib4", 3)][6].tolist() == [100, 200, 300]
+              and table[("uniform3", 15)][0].tolist() == [1, 2, 65535]
+              and int(table[("ib4", 3)][5].min()) == image.DISABLED_TERMINATION
+              and int(table[("ib3", 0)].min()) == image.DISABLED_TERMINATION)
+        refused = 0
+        bad_lines = ("ib4 3 6 100 200", "ib5 3 6 1 2 3", "ib4 16 0 1 2 3", "ib4 0 9 1 2 3",
+                     "ib4 0 0 1 2 65536", "ib4 0 0 1 2 x", "ib4 0 0 1 2 3\nib4 0 0 1 2 3")
+        for line in bad_lines:
+            path.write_text(line + "\n")
+            try:
+                gen_tables.load_termination(path)
+            except ValueError:
+                refused += 1
+    check("termination file lines are read by family, set and class", ok)
+    check("malformed termination lines are refused", refused == len(bad_lines),
+          f"{refused} of {len(bad_lines)}")
 
 
 def test_committed_images():
@@ -127,8 +170,7 @@ def test_committed_images():
                 problems.append(f"{path.name} mode")
             if any(later < earlier for earlier, later in zip(used, used[1:])) or used[0] < 1:
                 problems.append(f"{path.name} thresholds")
-            calibrated = termination.get((kind, index))
-            if table_set.termination != calibrated or calibrated != sorted(calibrated):
+            if not np.array_equal(table_set.termination, termination[(kind, index)]):
                 problems.append(f"{path.name} termination")
             if not reserved_bits_clear(data):
                 problems.append(f"{path.name} reserved bits")
@@ -146,9 +188,10 @@ def test_design():
         classes = 4 if kind.endswith("3") else 8
         for index in range(gen_tables.SET_COUNT):
             table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
-            metric = table_set.metric[:classes]
-            if metric != sorted(metric) or metric[-1] != gen_tables.METRIC_MAX or metric[0] < 1:
-                problems.append(f"{kind}_{index:02d} metric {metric}")
+            metric = table_set.metric[:, :classes]
+            if (np.any(np.diff(metric, axis=1) < 0) or metric.max() != gen_tables.METRIC_MAX
+                    or metric.min() < 1):
+                problems.append(f"{kind}_{index:02d} metric {metric.tolist()}")
             agree = table_set.g[:, 1, :classes, :classes]
             if np.any(agree >> 3):
                 problems.append(f"{kind}_{index:02d} agreeing g cell flips the sign")
@@ -186,13 +229,14 @@ def lut_sc_decode(table_set, values, params):
         if level == 0:
             u[base] = 0 if params.frozen[base] else int(indices[0] >> 3)
             return u[base : base + 1].copy()
+        depth = params.n - level + 1
         half = 1 << (level - 1)
         a, b = indices[:half], indices[half:]
         magnitude_a, magnitude_b = clamp(a & 7), clamp(b & 7)
-        left_in = ((a ^ b) & 8) | clamp(table_set.f[level - 1][magnitude_a, magnitude_b])
+        left_in = ((a ^ b) & 8) | clamp(table_set.f[depth - 1][magnitude_a, magnitude_b])
         left = node(level - 1, base, left_in)
         agree = (((a >> 3) ^ left) == (b >> 3)).astype(np.int64)
-        entry = table_set.g[level - 1][agree, magnitude_a, magnitude_b]
+        entry = table_set.g[depth - 1][agree, magnitude_a, magnitude_b]
         right_in = (((b >> 3) ^ (entry >> 3)) << 3) | clamp(entry & 7)
         right = node(level - 1, base + half, right_in)
         return np.concatenate([left ^ right, right])
@@ -248,6 +292,7 @@ def main():
     test_layout()
     test_round_trip(rng)
     test_crc(rng)
+    test_termination_file()
     test_committed_images()
     test_design()
     test_decoding(rng)
