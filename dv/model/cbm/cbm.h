@@ -30,6 +30,8 @@ enum { CBM_REPETITION = 0, CBM_PUNCTURING = 1, CBM_SHORTENING = 2 };
 #define CBM_MAX_N 512
 #define CBM_MAX_A 140
 #define CBM_RNTI_NONE 0xF
+#define CBM_NUM_CLASSES 9
+#define CBM_NUM_CHECKPOINTS 3
 
 /* Result of one candidate-size pair */
 typedef struct {
@@ -51,6 +53,9 @@ int cbm_image_check(const uint8_t *image);
  */
 int cbm_code_params(int a_len, int pbch, int al, int *n_log2, int *mode, int *k,
                     uint8_t *frozen);
+
+/* Code class 3(n - 7) + r of a pair, or -1 when the pair is invalid */
+int cbm_code_class(int a_len, int pbch, int al);
 
 /* Recovered 10-bit values in the d domain, N entries. Returns N or -1. */
 int cbm_rate_recover(const int8_t *llr, int a_len, int pbch, int al, int16_t *values);

@@ -86,6 +86,7 @@ def library():
     if _library is None:
         _library = ctypes.CDLL(str(os.environ.get("CBM_LIB") or build_library()))
         _library.cbm_code_params.argtypes = [ctypes.c_int] * 3 + [ctypes.c_void_p] * 4
+        _library.cbm_code_class.argtypes = [ctypes.c_int] * 3
         _library.cbm_rate_recover.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 3 + [ctypes.c_void_p]
         _library.cbm_quantize.argtypes = [ctypes.c_char_p, ctypes.c_int]
         _library.cbm_image_check.argtypes = [ctypes.c_char_p]
@@ -128,7 +129,14 @@ def code_params(a, al, pbch=False):
                                  ctypes.byref(k), frozen.ctypes.data) != 0:
         return None
     n = 1 << n_log2.value
-    return {"N": n, "mode": MODES[mode.value], "K": k.value, "frozen": frozen[:n].astype(bool)}
+    return {"N": n, "mode": MODES[mode.value], "K": k.value, "frozen": frozen[:n].astype(bool),
+            "class": library().cbm_code_class(a, int(pbch), al)}
+
+
+def code_class(a, al, pbch=False):
+    """Code class of a pair, None when the pair is invalid"""
+    value = library().cbm_code_class(a, int(pbch), al)
+    return None if value < 0 else value
 
 
 def rate_recover(llrs, a, al, pbch=False):

@@ -65,6 +65,12 @@ int cbm_code_params(int a_len, int pbch, int al, int *n_log2, int *mode, int *k,
   return 0;
 }
 
+int cbm_code_class(int a_len, int pbch, int al) {
+  cbm::Code code;
+  if (!pair_code(a_len, pbch, al, code)) return -1;
+  return code.code_class;
+}
+
 int cbm_rate_recover(const int8_t *llr, int a_len, int pbch, int al, int16_t *values) {
   cbm::Code code;
   if (!pair_code(a_len, pbch, al, code)) return -1;

@@ -62,6 +62,11 @@ RateMatching rate_matching_mode(int k, int e, int n) {
   return kShortening;
 }
 
+int code_class(int n_log2, int k) {
+  int rate = k <= 56 ? 0 : (k <= 100 ? 1 : 2);
+  return 3 * (n_log2 - 7) + rate;
+}
+
 bool build_code(int a_len, bool pbch, int e, Code &code) {
   if (pbch && a_len != 32) return false;
   if (!pbch && (a_len < kMinA || a_len > kMaxA)) return false;
@@ -76,6 +81,8 @@ bool build_code(int a_len, bool pbch, int e, Code &code) {
   code.n_log2 = mother_code_log2(k, e);
   code.n = 1 << code.n_log2;
   code.mode = rate_matching_mode(k, e, code.n);
+  code.code_class = code_class(code.n_log2, k);
+  if (code.code_class < 0 || code.code_class >= kNumClasses) return false;
   int n = code.n;
 
   // Sub-block interleaver, y[i] = d[J(i)]

@@ -47,19 +47,22 @@ class ListDecoder {
     return path.beta[(offset >> level) & 1] + (1 << level) - 1;
   }
   int clamp(int magnitude) const { return set_.mode3 && magnitude > 3 ? 3 : magnitude; }
-  int penalty(uint8_t index, int bit) const {
-    return bit != sign_of(index) ? set_.metric[clamp(magnitude_of(index))] : 0;
+  int depth_of(int level) const { return code_.n_log2 - level; }
+  int penalty(int depth, uint8_t index, int bit) const {
+    return bit != sign_of(index) ? set_.metric[depth][clamp(magnitude_of(index))] : 0;
   }
-  int reliability(uint8_t index) const { return set_.metric[clamp(magnitude_of(index))]; }
+  int reliability(int depth, uint8_t index) const {
+    return set_.metric[depth][clamp(magnitude_of(index))];
+  }
 
-  uint8_t f(int stage, uint8_t a, uint8_t b) const {
+  uint8_t f(int depth, uint8_t a, uint8_t b) const {
     int sign = sign_of(a) ^ sign_of(b);
-    int magnitude = clamp(set_.f[stage][magnitude_of(a)][magnitude_of(b)]);
+    int magnitude = clamp(set_.f[depth][magnitude_of(a)][magnitude_of(b)]);
     return static_cast<uint8_t>((sign << 3) | magnitude);
   }
-  uint8_t g(int stage, uint8_t a, uint8_t b, int bit) const {
+  uint8_t g(int depth, uint8_t a, uint8_t b, int bit) const {
     int agree = ((sign_of(a) ^ bit) == sign_of(b)) ? 1 : 0;
-    uint8_t entry = set_.g[stage][agree][magnitude_of(a)][magnitude_of(b)];
+    uint8_t entry = set_.g[depth][agree][magnitude_of(a)][magnitude_of(b)];
     int sign = sign_of(b) ^ sign_of(entry);
     return static_cast<uint8_t>((sign << 3) | clamp(magnitude_of(entry)));
   }
@@ -105,6 +108,7 @@ void ListDecoder::decide(const Node &node) {
   int size = 1 << node.level;
   int level = node.level;
   int offset = node.offset;
+  int depth = depth_of(level);
   std::vector<Candidate> candidates;
 
   switch (node.cls) {
@@ -113,7 +117,7 @@ void ListDecoder::decide(const Node &node) {
         const uint8_t *alpha = alpha_at(path, level);
         uint8_t *beta = beta_at(path, level, offset);
         for (int i = 0; i < size; i++) {
-          path.metric += penalty(alpha[i], 0);
+          path.metric += penalty(depth, alpha[i], 0);
           beta[i] = 0;
         }
       }
@@ -123,7 +127,7 @@ void ListDecoder::decide(const Node &node) {
       for (size_t p = 0; p < paths_.size(); p++) {
         const uint8_t *alpha = alpha_at(paths_[p], level);
         for (int bit = 0; bit < 2; bit++)
-          candidates.push_back({paths_[p].metric + penalty(alpha[0], bit), static_cast<int>(p), bit});
+          candidates.push_back({paths_[p].metric + penalty(depth, alpha[0], bit), static_cast<int>(p), bit});
       }
       fork(candidates, [&](Path &path, int bit) { beta_at(path, level, offset)[0] = bit; });
       break;
@@ -133,8 +137,8 @@ void ListDecoder::decide(const Node &node) {
         const uint8_t *alpha = alpha_at(paths_[p], level);
         int cost[2] = {0, 0};
         for (int i = 0; i < size; i++) {
-          cost[0] += penalty(alpha[i], 0);
-          cost[1] += penalty(alpha[i], 1);
+          cost[0] += penalty(depth, alpha[i], 0);
+          cost[1] += penalty(depth, alpha[i], 1);
         }
         for (int bit = 0; bit < 2; bit++)
           candidates.push_back({paths_[p].metric + cost[bit], static_cast<int>(p), bit});
@@ -162,7 +166,7 @@ void ListDecoder::decide(const Node &node) {
         });
         if (node.cls == kSpc && parity) {
           beta[path.order[0]] ^= 1;
-          path.metric += reliability(alpha[path.order[0]]);
+          path.metric += reliability(depth, alpha[path.order[0]]);
         }
       }
 
@@ -176,13 +180,13 @@ void ListDecoder::decide(const Node &node) {
           const uint8_t *alpha = alpha_at(path, level);
           const uint8_t *beta = beta_at(path, level, offset);
           int flip = path.order[step];
-          int cost = reliability(alpha[flip]);
+          int cost = reliability(depth, alpha[flip]);
           if (node.cls == kSpc) {
             int first = path.order[0];
             if (beta[first] == sign_of(alpha[first]))
-              cost += reliability(alpha[first]);
+              cost += reliability(depth, alpha[first]);
             else
-              cost -= reliability(alpha[first]);
+              cost -= reliability(depth, alpha[first]);
           }
           candidates.push_back({path.metric, static_cast<int>(p), 0});
           candidates.push_back({path.metric + cost, static_cast<int>(p), 1});
@@ -251,7 +255,7 @@ bool ListDecoder::should_stop(const Node &node) {
     best = std::min(best, path.metric);
   }
   if (all_failed) return true;
-  return node.checkpoint != 0 && best > set_.term[node.checkpoint - 1];
+  return node.checkpoint != 0 && best > set_.term[code_.code_class][node.checkpoint - 1];
 }
 
 void ListDecoder::descend(int level, int offset) {
@@ -266,10 +270,11 @@ void ListDecoder::descend(int level, int offset) {
 
   // Left child through f
   int half = 1 << (level - 1);
+  int depth = depth_of(level - 1);
   for (Path &path : paths_) {
     const uint8_t *parent = alpha_at(path, level);
     uint8_t *child = path.alpha + half - 1;
-    for (int i = 0; i < half; i++) child[i] = f(level, parent[i], parent[i + half]);
+    for (int i = 0; i < half; i++) child[i] = f(depth, parent[i], parent[i + half]);
   }
   descend(level - 1, offset);
   if (stopped_) return;
@@ -279,7 +284,7 @@ void ListDecoder::descend(int level, int offset) {
     const uint8_t *parent = alpha_at(path, level);
     const uint8_t *left = path.beta[0] + half - 1;
     uint8_t *child = path.alpha + half - 1;
-    for (int i = 0; i < half; i++) child[i] = g(level, parent[i], parent[i + half], left[i]);
+    for (int i = 0; i < half; i++) child[i] = g(depth, parent[i], parent[i + half], left[i]);
   }
   descend(level - 1, offset + half);
   if (stopped_ || level == code_.n_log2) return;

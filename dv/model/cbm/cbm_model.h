@@ -25,6 +25,9 @@ constexpr int kNumSets = 16;
 constexpr int kNumBoundaries = 15;
 constexpr int kShortenedValue = 511;
 constexpr int kRntiIndexNone = 0xF;
+constexpr int kMaxDepth = 9;
+constexpr int kNumClasses = 9;
+constexpr int kNumCheckpoints = 3;
 
 enum Status {
   kStatusOk = 0,
@@ -61,6 +64,7 @@ struct Code {
   int e = 0;
   int n_log2 = 0;
   int n = 0;
+  int code_class = 0;
   RateMatching mode = kRepetition;
   std::vector<uint8_t> frozen;
   std::vector<int> info;
@@ -71,13 +75,14 @@ struct Code {
   std::vector<std::vector<uint8_t>> node_class;
 };
 
+// Tables indexed by depth 1 to 9, entry 0 unused
 struct TableSet {
   bool mode3 = false;
   std::array<int, 7> threshold{};
-  std::array<int, 8> metric{};
-  std::array<int, 3> term{};
-  uint8_t f[10][8][8] = {};
-  uint8_t g[10][2][8][8] = {};
+  uint8_t metric[kMaxDepth + 1][8] = {};
+  uint16_t term[kNumClasses][kNumCheckpoints] = {};
+  uint8_t f[kMaxDepth + 1][8][8] = {};
+  uint8_t g[kMaxDepth + 1][2][8][8] = {};
 };
 
 struct PairResult {
@@ -100,6 +105,7 @@ struct PairConfig {
 // Code construction of 3GPP TS 38.212, 5.3.1 and 5.4.1
 int mother_code_log2(int k, int e);
 RateMatching rate_matching_mode(int k, int e, int n);
+int code_class(int n_log2, int k);
 bool build_code(int a_len, bool pbch, int e, Code &code);
 
 // Front end

@@ -7,8 +7,14 @@ namespace cbm {
 namespace {
 
 constexpr int kBeatBits = 128;
-constexpr int kStageBeats = 6;
-constexpr int kFirstStageBeat = 2;
+constexpr int kDepthBeats = 6;
+constexpr int kFirstDepthBeat = 2;
+constexpr int kTailBeat = 56;
+constexpr int kMetricWidth = 6;
+constexpr int kMetricBlockBits = 48;
+constexpr int kThresholdBit = 432;
+constexpr int kThresholdWidth = 16;
+constexpr int kClassBits = 48;
 constexpr int kCrcBytes = 1008;
 
 unsigned field(const uint8_t *image, int bit, int width) {
@@ -40,20 +46,29 @@ void parse_image(const uint8_t *image, TableSet &set) {
   set = TableSet();
   set.mode3 = field(image, 0, 1) != 0;
   for (int t = 0; t < 7; t++) set.threshold[t] = field(image, 16 + 10 * t, 10);
-  for (int m = 0; m < 8; m++) set.metric[m] = field(image, kBeatBits + 6 * m, 6);
-  for (int c = 0; c < 3; c++) set.term[c] = field(image, kBeatBits + 48 + 16 * c, 16);
 
-  // Stage blocks, six beats each
-  for (int s = 1; s <= 9; s++) {
-    int base = (kFirstStageBeat + kStageBeats * (s - 1)) * kBeatBits;
+  // Depth blocks, six beats each
+  for (int d = 1; d <= kMaxDepth; d++) {
+    int base = (kFirstDepthBeat + kDepthBeats * (d - 1)) * kBeatBits;
     for (int a = 0; a < 8; a++) {
       for (int b = 0; b < 8; b++) {
-        set.f[s][a][b] = field(image, base + 3 * (8 * a + b), 3);
+        set.f[d][a][b] = field(image, base + 3 * (8 * a + b), 3);
         for (int agree = 0; agree < 2; agree++)
-          set.g[s][agree][a][b] = field(image, base + 192 + 4 * (64 * agree + 8 * a + b), 4);
+          set.g[d][agree][a][b] = field(image, base + 192 + 4 * (64 * agree + 8 * a + b), 4);
       }
     }
   }
+
+  // Tail block: metric tables, then thresholds by class
+  int tail = kTailBeat * kBeatBits;
+  for (int d = 1; d <= kMaxDepth; d++)
+    for (int m = 0; m < 8; m++)
+      set.metric[d][m] =
+          field(image, tail + kMetricBlockBits * (d - 1) + kMetricWidth * m, kMetricWidth);
+  for (int c = 0; c < kNumClasses; c++)
+    for (int k = 0; k < kNumCheckpoints; k++)
+      set.term[c][k] = field(image, tail + kThresholdBit + kClassBits * c + kThresholdWidth * k,
+                             kThresholdWidth);
 }
 
 }  // namespace cbm

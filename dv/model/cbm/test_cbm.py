@@ -12,11 +12,11 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(REPO / "dv" / "gen"))
-sys.path.insert(0, str(REPO / "tables"))
 
 import cb_frames  # noqa: E402
 import cbm  # noqa: E402
-import image as table_image  # noqa: E402
+import cbm_image  # noqa: E402
+import ref_decoder  # noqa: E402
 
 DCI_SIZES = (1, 12, 20, 23, 24, 39, 40, 57, 64, 70, 84, 100, 120, 140)
 LEVELS = (1, 2, 4, 8, 16)
@@ -36,21 +36,18 @@ class Checker:
         return condition
 
 
-def uniform_image(step, three_bit=False, termination=(0xFFFF, 0xFFFF, 0xFFFF)):
-    """Min-sum tables on a uniform quantizer of the given step"""
-    table = table_image.TableSet(three_bit=three_bit)
-    top = 3 if three_bit else 7
-    table.thresholds = [min(1023, step * t - step // 2) if t <= top else 1023 for t in range(1, 8)]
-    table.metric = [min(63, 2 * m) for m in range(8)]
-    table.termination = list(termination)
-    for s in range(9):
-        for a in range(8):
-            for b in range(8):
-                table.f[s, a, b] = min(a, b)
-                table.g[s, 1, a, b] = min(a + b, 7)
-                difference = b - a
-                table.g[s, 0, a, b] = difference if difference >= 0 else 8 | -difference
-    return table_image.pack(table)
+def uniform_image(step, three_bit=False, termination=None):
+    """Min-sum tables on a uniform quantizer, thresholds of every class as given"""
+    tables = cbm_image.min_sum(step, three_bit)
+    if termination is not None:
+        tables.termination[:] = termination
+    return cbm_image.pack(tables)
+
+
+def quantize(thresholds, three_bit, value):
+    count = 3 if three_bit else 7
+    magnitude = sum(1 for t in range(count) if abs(value) >= thresholds[t])
+    return (8 if value < 0 else 0) | magnitude
 
 
 def check_images(checker):
@@ -67,12 +64,12 @@ def check_images(checker):
                   "CRC-32 field layout")
 
     for three_bit in (False, True):
-        raw = rng.integers(0, 1024, 7)
-        table = table_image.TableSet(three_bit=three_bit, thresholds=sorted(int(v) for v in raw))
-        data = table_image.pack(table)
-        values = list(range(-512, 512, 7)) + [-512, -511, 0, 511] + list(table.thresholds)
+        tables = cbm_image.Tables(three_bit=three_bit)
+        tables.thresholds = sorted(int(v) for v in rng.integers(0, 1024, 7))
+        data = cbm_image.pack(tables)
+        values = list(range(-512, 512, 7)) + [-512, -511, 0, 511] + list(tables.thresholds)
         mismatches = [v for v in values
-                      if cbm.quantize(data, v) != table_image.quantize(table, v)]
+                      if cbm.quantize(data, v) != quantize(tables.thresholds, three_bit, v)]
         checker.check(not mismatches, f"quantizer three_bit={three_bit} at {mismatches[:4]}")
 
 
@@ -91,8 +88,15 @@ def check_code_params(checker):
         ok = (got is not None and got["N"] == params.N and got["mode"] == params.mode
               and np.array_equal(got["frozen"], params.frozen))
         checker.check(ok, f"code of A={a} AL={level} pbch={pbch}")
+        rate = 0 if params.K <= 56 else (1 if params.K <= 100 else 2)
+        expected_class = 3 * (params.n - 7) + rate
+        checker.check(params.N in (128, 256, 512) and got is not None
+                      and got["class"] == expected_class,
+                      f"class of A={a} AL={level} pbch={pbch}: {got and got['class']}, "
+                      f"expected {expected_class}")
         modes_seen.add((params.N, params.mode))
     print("  N and modes covered:", sorted(modes_seen), flush=True)
+    checker.check(cbm.code_class(32, 8, True) == 6, "PBCH is class 6")
     checker.check(cbm.code_params(32, 4, True) is None, "PBCH below level 8 is invalid")
 
 
@@ -205,19 +209,119 @@ def check_extremes(checker):
 
 
 def check_termination(checker):
-    print("checkpoint thresholds", flush=True)
+    print("checkpoint thresholds by code class", flush=True)
     rng = np.random.default_rng(8)
-    strict = uniform_image(32, termination=(0, 0, 0))
-    for a, level in [(40, 2), (140, 8)]:
-        _, _, llrs = frame(rng, a, level, 0x55, 1.0)
-        result = cbm.decode(llrs, a, level, strict, 8, [0x55])
+    for a, level in [(40, 2), (140, 8), (12, 1), (64, 4)]:
+        code_class = cbm.code_class(a, level)
         n = cbm.code_params(a, level)["N"]
-        print(f"  A={a} AL={level}: {result.status_name} after {result.leaves} of {n} leaves, "
-              f"metric {result.metric}", flush=True)
-        checker.check(result.status == 2 and result.metric > 0 and result.leaves <= 3 * n // 4,
-                      f"threshold 0 stops at a checkpoint A={a} AL={level}")
-        checker.check(not result.payload.any() and result.rnti_index == 0xF,
+        _, _, llrs = frame(rng, a, level, 0x55, 1.0)
+
+        # Only the pair's own class may stop it
+        own = np.full((9, 3), 0xFFFF)
+        own[code_class] = 0
+        others = np.zeros((9, 3), dtype=np.int64)
+        others[code_class] = 0xFFFF
+        stopped = cbm.decode(llrs, a, level, uniform_image(32, termination=own), 8, [0x55])
+        free = cbm.decode(llrs, a, level, uniform_image(32, termination=others), 8, [0x55])
+        reference = cbm.decode(llrs, a, level, uniform_image(32), 8, [0x55])
+        print(f"  A={a} AL={level} class {code_class}: {stopped.status_name} after "
+              f"{stopped.leaves} of {n} leaves, metric {stopped.metric}", flush=True)
+        checker.check(stopped.status == 2 and stopped.metric > 0 and stopped.leaves <= 3 * n // 4,
+                      f"threshold 0 of class {code_class} stops at a checkpoint A={a} AL={level}")
+        checker.check(not stopped.payload.any() and stopped.rnti_index == 0xF,
                       "early-terminated result carries no payload")
+        same = (free.status, free.metric, free.leaves) == \
+            (reference.status, reference.metric, reference.leaves)
+        checker.check(same and np.array_equal(free.payload, reference.payload),
+                      f"thresholds of other classes leave A={a} AL={level} alone")
+
+
+def check_depths(checker):
+    print("f and g tables by depth", flush=True)
+    rng = np.random.default_rng(11)
+    clean = cbm_image.min_sum(32)
+
+    # Inverted depth-1 g tables break the first operation of every length
+    broken = cbm_image.min_sum(32)
+    broken.g[0] ^= 8
+    broken.f[0] = 0
+    broken_image = cbm_image.pack(broken)
+    for a, level in [(40, 1), (40, 2), (140, 8)]:
+        payload, _, llrs = frame(rng, a, level, 0x77, 12.0)
+        good = cbm.decode(llrs, a, level, cbm_image.pack(clean), 8, [0x77])
+        bad = cbm.decode(llrs, a, level, broken_image, 8, [0x77])
+        n = cbm.code_params(a, level)["N"]
+        checker.check(good.status == 0 and np.array_equal(good.payload[:a], payload),
+                      f"clean tables decode N={n}")
+        checker.check(bad.status != 0, f"depth-1 tables are used first at N={n}")
+
+    # Depths 8 and 9 lie below the leaves of N = 128
+    deep = cbm_image.min_sum(32)
+    deep.g[7:] ^= 8
+    deep.metric[7:] = 63
+    deep_image = cbm_image.pack(deep)
+    differs = 0
+    for index in range(20):
+        a = (12, 40, 60)[index % 3]
+        _, _, llrs = frame(rng, a, 1, 0x77, 2.0)
+        one = cbm.decode(llrs, a, 1, cbm_image.pack(clean), 8, [0x77])
+        two = cbm.decode(llrs, a, 1, deep_image, 8, [0x77])
+        differs += int((one.status, one.metric, one.leaves) != (two.status, two.metric, two.leaves)
+                       or not np.array_equal(one.payload, two.payload))
+    checker.check(differs == 0, f"depth 8 and 9 tables change {differs} of 20 decodes at N=128")
+
+
+def reference_cases():
+    """Codes of every class at every list size and both index widths"""
+    cases = [(12, 1), (40, 1), (64, 1), (80, 1), (12, 2), (60, 2), (100, 2), (140, 2),
+             (20, 4), (57, 4), (120, 4), (12, 8), (70, 16), (140, 16)]
+    return [(a, level, False) for a, level in cases] + [(32, 8, True)]
+
+
+def check_reference(checker, frames):
+    print(f"model against the reference decoder on {frames} index frames", flush=True)
+    rng = np.random.default_rng(12)
+    cases = reference_cases()
+    classes = set()
+    statuses = np.zeros(3, dtype=int)
+    for index in range(frames):
+        a, level, pbch = cases[index % len(cases)]
+        three_bit = bool(rng.integers(0, 2))
+        list_size = int(rng.choice((2, 4, 8)))
+        tables = cbm_image.random_tables(rng, three_bit)
+        params = cb_frames.code_params(a, level, pbch=pbch)
+        code_class = ref_decoder.code_class(params.n, params.K)
+        classes.add(code_class)
+
+        # Loose thresholds, sometimes tight enough to stop
+        tables.termination[:] = 0xFFFF
+        if index % 3:
+            tables.termination[code_class] = sorted(int(v) for v in rng.integers(0, 400, 3))
+        image = cbm_image.pack(tables)
+
+        # Codeword signs with flips, random magnitudes
+        rntis = [] if pbch else [int(v) for v in rng.integers(0, 0x10000, int(rng.integers(1, 9)))]
+        rnti = None if pbch else rntis[int(rng.integers(0, len(rntis)))]
+        payload = rng.integers(0, 2, a)
+        c = cb_frames.crc_attach(cb_frames.pad_payload(payload, params), rnti)
+        d = cb_frames.polar_encode(c, params)
+        flips = rng.random(params.N) < float(rng.choice((0.0, 0.03, 0.1, 0.5)))
+        top = 4 if three_bit else 8
+        indices = ((d ^ flips) << 3) | rng.integers(0, top, params.N)
+
+        got = cbm.decode_indices(indices, a, level, image, list_size, rntis, pbch)
+        want = ref_decoder.Decoder(params, tables, list_size, rntis).run(indices)
+        statuses[want[0]] += 1
+        ok = (got.status, got.rnti_index, got.metric, got.leaves) == \
+            (want[0], want[1], want[2], want[4]) and list(got.payload[:params.padded_size]) == want[3]
+        checker.check(ok, f"frame {index}: A={a} AL={level} pbch={pbch} L={list_size} "
+                          f"3bit={three_bit}: model {got.status_name} rnti {got.rnti_index} "
+                          f"metric {got.metric} leaves {got.leaves}, reference {want[0]} "
+                          f"rnti {want[1]} metric {want[2]} leaves {want[4]}")
+    print(f"  classes {sorted(classes)}, reference outcomes ok {statuses[0]} "
+          f"crc-fail {statuses[1]} early-term {statuses[2]}", flush=True)
+    checker.check(classes == set(range(9)), f"reference cases cover classes {sorted(classes)}")
+    checker.check(all(statuses > 0), "reference cases reach every outcome")
 
 
 def check_jobs(checker):
@@ -305,6 +409,12 @@ def check_committed_sets(checker):
         images = {s: (folder / f"{family}_{s:02d}.bin").read_bytes() for s in range(16)}
         checker.check(all(cbm.image_check(data) for data in images.values()),
                       f"{family} images pass their CRC-32")
+        old_layout = [s for s, data in images.items()
+                      if any(data[16:32]) or not any(data[56 * 16:63 * 16])]
+        if not checker.check(not old_layout, f"{family} sets {old_layout} carry metrics in beat 1 "
+                                             "and none in the tail block (image layout before "
+                                             "tables by depth)"):
+            continue
         errors = 0
         for index in range(24):
             a, level = [(40, 2), (64, 4), (140, 8)][index % 3]
@@ -318,6 +428,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--frames", type=int, default=1000)
     parser.add_argument("--es-n0", type=float, default=10.0)
+    parser.add_argument("--reference-frames", type=int, default=140)
     args = parser.parse_args(argv)
 
     checker = Checker()
@@ -329,6 +440,8 @@ def main(argv=None):
     check_decoding(checker, args.frames, args.es_n0)
     check_extremes(checker)
     check_termination(checker)
+    check_depths(checker)
+    check_reference(checker, args.reference_frames)
     check_jobs(checker)
     check_committed_sets(checker)
     print(f"{checker.passed} passed, {checker.failed} failed")
