@@ -41,6 +41,8 @@ typedef struct {
   int set;
   int leaves;
   uint8_t payload[CBM_MAX_A];
+  /* Best metric at each checkpoint test that ran, -1 where none ran (not in the record) */
+  int checkpoint_metric[CBM_NUM_CHECKPOINTS];
 } cbm_result_t;
 
 /* 1 when the image's CRC-32 matches */

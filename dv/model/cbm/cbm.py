@@ -28,6 +28,7 @@ class _Result(ctypes.Structure):
         ("set", ctypes.c_int),
         ("leaves", ctypes.c_int),
         ("payload", ctypes.c_uint8 * MAX_A),
+        ("checkpoint_metric", ctypes.c_int * 3),
     ]
 
 
@@ -58,6 +59,7 @@ class Result:
     set: int
     leaves: int
     payload: np.ndarray
+    checkpoint_metric: tuple
 
     @property
     def status_name(self):
@@ -119,7 +121,8 @@ def _rntis(rntis):
 
 def _result(raw):
     return Result(raw.status, raw.rnti_index, raw.metric, raw.set, raw.leaves,
-                  np.frombuffer(bytes(raw.payload), dtype=np.uint8).copy())
+                  np.frombuffer(bytes(raw.payload), dtype=np.uint8).copy(),
+                  tuple(raw.checkpoint_metric))
 
 
 def code_params(a, al, pbch=False):

@@ -83,6 +83,7 @@ class ListDecoder {
   size_t node_count_ = 0;
   bool stopped_ = false;
   int leaves_ = 0;
+  std::array<int, kNumCheckpoints> checkpoint_metric_{-1, -1, -1};
 };
 
 template <typename Apply>
@@ -255,7 +256,9 @@ bool ListDecoder::should_stop(const Node &node) {
     best = std::min(best, path.metric);
   }
   if (all_failed) return true;
-  return node.checkpoint != 0 && best > set_.term[code_.code_class][node.checkpoint - 1];
+  if (node.checkpoint == 0) return false;
+  checkpoint_metric_[node.checkpoint - 1] = best;
+  return best > set_.term[code_.code_class][node.checkpoint - 1];
 }
 
 void ListDecoder::descend(int level, int offset) {
@@ -317,6 +320,7 @@ PairResult ListDecoder::run() {
 
   descend(code_.n_log2, 0);
   result.leaves = leaves_;
+  result.checkpoint_metric = checkpoint_metric_;
 
   if (stopped_) {
     result.status = kStatusEarlyTerm;

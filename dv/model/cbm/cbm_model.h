@@ -91,6 +91,7 @@ struct PairResult {
   int metric = 0;
   int leaves = 0;
   std::array<uint8_t, kMaxA> payload{};
+  std::array<int, kNumCheckpoints> checkpoint_metric{-1, -1, -1};
 };
 
 struct PairConfig {

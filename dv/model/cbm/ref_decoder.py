@@ -236,6 +236,8 @@ class Decoder:
         if all(path.fail for path in self.paths):
             raise Stop
         best = min(path.metric for path in self.paths)
+        if mark:
+            self.checkpoint_metric[mark - 1] = best
         if mark and best > int(self.tables.termination[self.code_class][mark - 1]):
             raise Stop
 
@@ -266,7 +268,7 @@ class Decoder:
             path.beta[(level, offset)] = np.concatenate([left ^ right, right])
 
     def run(self, channel):
-        """(status, rnti index, metric, payload bits, leaves) of one decode"""
+        """(status, rnti index, metric, payload bits, leaves, checkpoint metrics)"""
         start = Path()
         start.alpha[self.n] = np.asarray(channel, dtype=np.int64) & 0xF
         if self.tables.three_bit:
@@ -278,11 +280,12 @@ class Decoder:
         self.paths = [start]
         self.node_count = 0
         self.leaves = 0
+        self.checkpoint_metric = [-1, -1, -1]
         try:
             self.walk(self.n, 0)
         except Stop:
             best = min(path.metric for path in self.paths)
-            return 2, 0xF, best, [0] * self.padded, self.leaves
+            return 2, 0xF, best, [0] * self.padded, self.leaves, tuple(self.checkpoint_metric)
 
         passing = [p for p, path in enumerate(self.paths) if not path.fail]
         if passing:
@@ -300,4 +303,4 @@ class Decoder:
         for k in range(self.k):
             if self.pi[k] < self.padded:
                 payload[self.pi[k]] = path.u[info[k]]
-        return status, rnti, path.metric, payload, self.leaves
+        return status, rnti, path.metric, payload, self.leaves, tuple(self.checkpoint_metric)

@@ -312,12 +312,14 @@ def check_reference(checker, frames):
         got = cbm.decode_indices(indices, a, level, image, list_size, rntis, pbch)
         want = ref_decoder.Decoder(params, tables, list_size, rntis).run(indices)
         statuses[want[0]] += 1
-        ok = (got.status, got.rnti_index, got.metric, got.leaves) == \
-            (want[0], want[1], want[2], want[4]) and list(got.payload[:params.padded_size]) == want[3]
+        ok = (got.status, got.rnti_index, got.metric, got.leaves, got.checkpoint_metric) == \
+            (want[0], want[1], want[2], want[4], want[5]) \
+            and list(got.payload[:params.padded_size]) == want[3]
         checker.check(ok, f"frame {index}: A={a} AL={level} pbch={pbch} L={list_size} "
                           f"3bit={three_bit}: model {got.status_name} rnti {got.rnti_index} "
-                          f"metric {got.metric} leaves {got.leaves}, reference {want[0]} "
-                          f"rnti {want[1]} metric {want[2]} leaves {want[4]}")
+                          f"metric {got.metric} leaves {got.leaves} {got.checkpoint_metric}, "
+                          f"reference {want[0]} rnti {want[1]} metric {want[2]} leaves {want[4]} "
+                          f"{want[5]}")
     print(f"  classes {sorted(classes)}, reference outcomes ok {statuses[0]} "
           f"crc-fail {statuses[1]} early-term {statuses[2]}", flush=True)
     checker.check(classes == set(range(9)), f"reference cases cover classes {sorted(classes)}")
