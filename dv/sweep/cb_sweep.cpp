@@ -27,6 +27,7 @@ constexpr double kGapTarget3 = 0.7;
 constexpr double kShareTarget = 0.40;
 constexpr double kFalseAlarmRatio = 1.5;
 constexpr int kDisabled = 0xFFFF;
+constexpr int kMinSamples = 1000;
 constexpr uint16_t kRntiList[8] = {0x4601, 0x1234, 0xFFFF, 0x0001, 0xBEEF, 0x5A5A, 0x00C3, 0x8000};
 
 // One code with its own SNR points
@@ -34,12 +35,13 @@ struct Point {
   int al;
   int a_len;
   std::vector<double> snr;
+  bool pbch = false;
 };
 
 struct Options {
   std::string command;
   std::string images = "tables/images";
-  std::string family = "ib";
+  std::vector<std::string> families = {"ib"};
   std::vector<int> modes = {4, 3};
   std::vector<int> levels = {8};
   std::vector<int> sizes = {12};
@@ -109,7 +111,7 @@ Options parse(int argc, char **argv) {
       return argv[++i];
     };
     if (name == "--images") options.images = value();
-    else if (name == "--family") options.family = value();
+    else if (name == "--family") options.families = split(value(), ',');
     else if (name == "--mode") options.modes = int_list(value());
     else if (name == "--al") options.levels = int_list(value());
     else if (name == "--a") options.sizes = int_list(value());
@@ -128,14 +130,17 @@ Options parse(int argc, char **argv) {
     else if (name == "--pbch") options.pbch = true;
     else if (name == "--point") {
       std::vector<std::string> fields = split(value(), '/');
-      if (fields.size() != 3) usage("--point takes AL/A/SNRs");
-      options.points.push_back({std::stoi(fields[0]), std::stoi(fields[1]), snr_list(fields[2])});
+      if (fields.size() != 3) usage("--point takes AL/A/SNRs, A being pbch for PBCH");
+      bool pbch = fields[1] == "pbch";
+      options.points.push_back({std::stoi(fields[0]), pbch ? 32 : std::stoi(fields[1]),
+                                snr_list(fields[2]), pbch});
     }
     else usage("unknown option " + name);
   }
   for (int mode : options.modes)
     if (mode != 3 && mode != 4) usage("mode must be 4 or 3");
-  if (options.family != "ib" && options.family != "uniform") usage("family must be ib or uniform");
+  for (const std::string &family : options.families)
+    if (family != "ib" && family != "uniform") usage("family must be ib or uniform");
   if (options.rnti_count < 1 || options.rnti_count > 8) usage("RNTI count must be 1 to 8");
   if (options.list_size != 2 && options.list_size != 4 && options.list_size != 8)
     usage("list size must be 2, 4 or 8");
@@ -159,15 +164,12 @@ void parallel(long frames, int threads, const std::function<void(long)> &body) {
   for (std::thread &worker : workers) worker.join();
 }
 
-std::string family_name(const Options &options, int mode) {
-  return options.family + std::to_string(mode);
-}
-
-sweep::Family load(const Options &options, int mode) {
+sweep::Family load(const Options &options, const std::string &base, int mode) {
   sweep::Family family;
-  if (!sweep::load_family(options.images, family_name(options, mode), family)) {
-    std::fprintf(stderr, "cb_sweep: cannot read the %s images in %s\n",
-                 family_name(options, mode).c_str(), options.images.c_str());
+  std::string name = base + std::to_string(mode);
+  if (!sweep::load_family(options.images, name, family)) {
+    std::fprintf(stderr, "cb_sweep: cannot read the %s images in %s\n", name.c_str(),
+                 options.images.c_str());
     std::exit(2);
   }
   for (int s = 0; s < cbm::kNumSets; s++) {
@@ -179,9 +181,17 @@ sweep::Family load(const Options &options, int mode) {
   return family;
 }
 
+// Every family and index width of the options, in command-line order
+std::vector<sweep::Family> load_all(const Options &options) {
+  std::vector<sweep::Family> families;
+  for (const std::string &base : options.families)
+    for (int mode : options.modes) families.push_back(load(options, base, mode));
+  return families;
+}
+
 // Skip a size that does not fit the level (K > E), as the block reports it invalid
-bool code_for(const Options &options, int al, int a_len, sweep::Code &code) {
-  if (sweep::make_code(a_len, al, options.pbch, code)) return true;
+bool code_for(const Options &options, int al, int a_len, sweep::Code &code, bool pbch = false) {
+  if (sweep::make_code(a_len, al, pbch || options.pbch, code)) return true;
   std::printf("%s: A=%d at AL=%d skipped, K exceeds E\n", options.command.c_str(), a_len, al);
   return false;
 }
@@ -271,8 +281,7 @@ int run_frames(const Options &options) {
 }
 
 int run_accuracy(const Options &options) {
-  std::vector<sweep::Family> families;
-  for (int mode : options.modes) families.push_back(load(options, mode));
+  std::vector<sweep::Family> families = load_all(options);
   if (options.snr.size() < 2 && options.points.empty()) usage("accuracy needs an SNR range");
   bool all_met = true;
   std::vector<Point> points = options.points;
@@ -287,7 +296,7 @@ int run_accuracy(const Options &options) {
       Options local = options;
       local.snr = config.snr;
       sweep::Code code;
-      if (!code_for(options, al, a_len, code)) continue;
+      if (!code_for(options, al, a_len, code, config.pbch)) continue;
       std::printf("accuracy: %s, L=%d, %ld frames per point, seed %llu\n", config_name(code).c_str(),
                   options.list_size, options.frames, static_cast<unsigned long long>(options.seed));
       std::printf("  Es/N0 dB   float");
@@ -377,10 +386,28 @@ int run_accuracy(const Options &options) {
   return all_met ? 0 : 1;
 }
 
+// Outcome of one noise-only decode for one family
+struct NoiseOutcome {
+  int status = 0;
+  int set = 0;
+  int leaves = 0;
+  int metric[3] = {-1, -1, -1};
+};
+
+std::string percentiles(std::vector<int> values) {
+  if (values.empty()) return "none";
+  std::sort(values.begin(), values.end());
+  char text[64];
+  size_t count = values.size();
+  std::snprintf(text, sizeof(text), "%d/%d/%d", values[count / 10], values[count / 2],
+                values[count - 1 - count / 10]);
+  return text;
+}
+
 int run_noise(const Options &options) {
-  std::vector<sweep::Family> families;
-  for (int mode : options.modes) families.push_back(load(options, mode));
+  std::vector<sweep::Family> families = load_all(options);
   if (options.snr.empty() && options.points.empty()) usage("noise needs SNR points");
+  size_t family_count = families.size();
   bool all_met = true;
   std::vector<Point> points = options.points;
   if (points.empty())
@@ -388,196 +415,272 @@ int run_noise(const Options &options) {
       for (int a_len : options.sizes) points.push_back({al, a_len, options.snr});
 
   for (const Point &config : points) {
-    {
-      int al = config.al;
-      int a_len = config.a_len;
-      Options local = options;
-      local.snr = config.snr;
-      sweep::Code code;
-      if (!code_for(options, al, a_len, code)) continue;
-      sweep::CycleEstimate estimate = sweep::estimate_cycles(code, options.list_size);
-      long total = options.frames * static_cast<long>(local.snr.size());
-      std::printf("noise: %s, L=%d, %d RNTIs, %ld noise-only frames at Es/N0 %s dB, seed %llu\n",
-                  config_name(code).c_str(), options.list_size, options.rnti_count, total,
-                  [&]() {
-                    std::string text;
-                    for (double snr : local.snr) text += (text.empty() ? "" : ",") + std::to_string(snr).substr(0, 5);
-                    return text;
-                  }().c_str(),
-                  static_cast<unsigned long long>(options.seed));
-      std::printf("  full decode estimate %d cycles\n", estimate.full);
-
-      std::vector<std::atomic<long>> cycles(families.size()), alarms(families.size());
-      std::vector<std::atomic<long>> checkpoint_stops(families.size()), crc_stops(families.size());
-      std::atomic<long> float_alarms{0};
-      for (size_t f = 0; f < families.size(); f++) cycles[f] = alarms[f] = checkpoint_stops[f] = crc_stops[f] = 0;
-
-      std::atomic<long> done{0};
-      parallel(total, options.threads, [&](long index) {
-        double snr = local.snr[index % local.snr.size()];
-        sweep::Random random(sweep::mix_seed(options.seed ^ 0x6E6F697365ull, 1000 * al + a_len,
-                                             static_cast<uint64_t>(index % local.snr.size()),
-                                             index / local.snr.size()));
-        std::vector<double> llrs = sweep::noise_llrs(code.model.e, snr, random);
-        std::vector<int8_t> quantized = sweep::to_int8(llrs);
-        for (size_t f = 0; f < families.size(); f++) {
-          cbm_result_t result = decode_model(code, options, quantized, families[f].images.data(),
-                                             families[f].boundary);
-          cycles[f] += sweep::cycles_at(estimate, result.leaves);
-          if (result.status == CBM_STATUS_OK) alarms[f]++;
-          if (result.status == CBM_STATUS_EARLY_TERM) {
-            bool checkpoint = result.leaves < code.model.n;
-            (checkpoint ? checkpoint_stops[f] : crc_stops[f])++;
-          }
-        }
-        if (options.use_float && decode_float(code, options, llrs).status == CB_FLOAT_PASS)
-          float_alarms++;
-        long count = ++done;
-        if (count % 50000 == 0) {
-          std::printf("  %ld of %ld decoded\n", count, total);
-          std::fflush(stdout);
-        }
-      });
-
-      if (options.use_float)
-        std::printf("  float: %ld false alarms in %ld (%.2e)\n", float_alarms.load(), total,
-                    static_cast<double>(float_alarms) / total);
-      for (size_t f = 0; f < families.size(); f++) {
-        double share = static_cast<double>(cycles[f]) / total / estimate.full;
-        bool met = share <= kShareTarget;
-        std::printf("  %s: mean cycles %.1f%% of a full decode (%ld stopped early), target %.0f%%: %s\n",
-                    families[f].name.c_str(), 100.0 * share,
-                    checkpoint_stops[f].load() + crc_stops[f].load(), 100.0 * kShareTarget,
-                    met ? "met" : "MISSED");
-        all_met = all_met && met;
-        std::printf("  %s: %ld false alarms in %ld (%.2e)", families[f].name.c_str(),
-                    alarms[f].load(), total, static_cast<double>(alarms[f]) / total);
-        if (options.use_float) {
-          bool alarm_met = alarms[f] <= kFalseAlarmRatio * float_alarms;
-          all_met = all_met && alarm_met;
-          std::printf(", target at most %.1f x float: %s", kFalseAlarmRatio,
-                      alarm_met ? "met" : "MISSED");
-        }
-        std::printf("\n");
-      }
-      std::fflush(stdout);
+    int al = config.al;
+    int a_len = config.a_len;
+    sweep::Code code;
+    if (!code_for(options, al, a_len, code, config.pbch)) continue;
+    int code_class = code.model.code_class;
+    sweep::CycleEstimate estimate = sweep::estimate_cycles(code, options.list_size);
+    long total = options.frames * static_cast<long>(config.snr.size());
+    std::string snr_text;
+    for (double snr : config.snr) {
+      char value[16];
+      std::snprintf(value, sizeof(value), "%s%.2f", snr_text.empty() ? "" : ",", snr);
+      snr_text += value;
     }
+    std::printf("noise: %s class %d, L=%d, %d RNTIs, %ld noise-only frames at Es/N0 %s dB, "
+                "seed %llu, %d threads\n",
+                config_name(code).c_str(), code_class, options.list_size, options.rnti_count, total,
+                snr_text.c_str(), static_cast<unsigned long long>(options.seed), options.threads);
+    std::printf("  full decode estimate %d cycles, checkpoints at %d/%d/%d\n", estimate.full,
+                estimate.checkpoint[0], estimate.checkpoint[1], estimate.checkpoint[2]);
+    std::fflush(stdout);
+
+    std::vector<NoiseOutcome> outcomes(total * family_count);
+    std::vector<uint8_t> float_alarm(total, 0);
+    std::atomic<long> done{0};
+    parallel(total, options.threads, [&](long index) {
+      double snr = config.snr[index % config.snr.size()];
+      sweep::Random random(sweep::mix_seed(options.seed ^ 0x6E6F697365ull, 1000 * al + a_len,
+                                           static_cast<uint64_t>(index % config.snr.size()),
+                                           index / config.snr.size()));
+      std::vector<double> llrs = sweep::noise_llrs(code.model.e, snr, random);
+      std::vector<int8_t> quantized = sweep::to_int8(llrs);
+      for (size_t f = 0; f < family_count; f++) {
+        cbm_result_t result = decode_model(code, options, quantized, families[f].images.data(),
+                                           families[f].boundary);
+        NoiseOutcome &outcome = outcomes[index * family_count + f];
+        outcome.status = result.status;
+        outcome.set = result.set;
+        outcome.leaves = result.leaves;
+        for (int k = 0; k < 3; k++) outcome.metric[k] = result.checkpoint_metric[k];
+      }
+      if (options.use_float && decode_float(code, options, llrs).status == CB_FLOAT_PASS)
+        float_alarm[index] = 1;
+      long count = ++done;
+      if (count % 50000 == 0) {
+        std::printf("  %ld of %ld decoded\n", count, total);
+        std::fflush(stdout);
+      }
+    });
+
+    long float_alarms = 0;
+    for (uint8_t alarm : float_alarm) float_alarms += alarm;
+    if (options.use_float)
+      std::printf("  float: %ld false alarms in %ld (%.2e)\n", float_alarms, total,
+                  static_cast<double>(float_alarms) / total);
+
+    for (size_t f = 0; f < family_count; f++) {
+      long cycles = 0, alarms = 0, failed_stops = 0;
+      long reached[3] = {0, 0, 0}, stops[3] = {0, 0, 0};
+      std::vector<int> metrics[3];
+      for (long index = 0; index < total; index++) {
+        const NoiseOutcome &outcome = outcomes[index * family_count + f];
+        cycles += sweep::cycles_at(estimate, outcome.leaves);
+        alarms += outcome.status == CBM_STATUS_OK ? 1 : 0;
+        int last = -1;
+        for (int k = 0; k < 3; k++) {
+          if (outcome.metric[k] < 0) continue;
+          reached[k]++;
+          metrics[k].push_back(outcome.metric[k]);
+          last = k;
+        }
+        if (outcome.status != CBM_STATUS_EARLY_TERM) continue;
+        const uint8_t *image = &families[f].images[outcome.set * cbm::kImageBytes];
+        if (last >= 0 && outcome.metric[last] > sweep::termination(image, code_class, last))
+          stops[last]++;
+        else
+          failed_stops++;
+      }
+
+      double share = static_cast<double>(cycles) / total / estimate.full;
+      bool met = share <= kShareTarget;
+      std::printf("  %s: mean cycles %.1f%% of a full decode, target %.0f%%: %s\n",
+                  families[f].name.c_str(), 100.0 * share, 100.0 * kShareTarget,
+                  met ? "met" : "MISSED");
+      std::printf("  %s: stops at checkpoints %ld/%ld/%ld, on failed CRC bits %ld, "
+                  "full decodes %ld\n",
+                  families[f].name.c_str(), stops[0], stops[1], stops[2], failed_stops,
+                  total - stops[0] - stops[1] - stops[2] - failed_stops);
+      for (int k = 0; k < 3; k++)
+        std::printf("  %s: checkpoint %d reached by %ld, best metric 10/50/90%% %s\n",
+                    families[f].name.c_str(), k + 1, reached[k], percentiles(metrics[k]).c_str());
+      all_met = all_met && met;
+      std::printf("  %s: %ld false alarms in %ld (%.2e)", families[f].name.c_str(), alarms, total,
+                  static_cast<double>(alarms) / total);
+      if (options.use_float) {
+        bool alarm_met = alarms <= kFalseAlarmRatio * float_alarms;
+        all_met = all_met && alarm_met;
+        std::printf(", float %ld, ratio %s, target at most %.1f x float: %s", float_alarms,
+                    float_alarms ? std::to_string(static_cast<double>(alarms) / float_alarms).substr(0, 4).c_str()
+                                 : "n/a",
+                    kFalseAlarmRatio, alarm_met ? "met" : "MISSED");
+      }
+      std::printf("\n");
+    }
+    std::fflush(stdout);
   }
   std::printf("noise: %s\n", all_met ? "all targets met" : "target MISSED");
   return all_met ? 0 : 1;
 }
 
 
-// Best metric at each checkpoint of correctly decoded frames, per set
+// Outcome of one calibration frame for one family
+struct Outcome {
+  bool correct = false;
+  int set = 0;
+  int metric[3] = {-1, -1, -1};
+};
+
+// Smallest C that at most 0.1% of the sorted values exceed
+int quantile_999(const std::vector<int> &sorted) {
+  size_t count = sorted.size();
+  return sorted[(999 * count + 999) / 1000 - 1];
+}
+
 int run_calibrate(const Options &options) {
-  if (options.snr.empty() && options.points.empty()) usage("calibrate needs SNR points");
-  std::vector<sweep::Family> families;
-  for (int mode : options.modes) families.push_back(load(options, mode));
+  if (options.points.empty()) usage("calibrate needs --point");
+  std::vector<sweep::Family> families = load_all(options);
+  size_t family_count = families.size();
 
-  // Images with every threshold off, and with only checkpoint c at 0
-  std::vector<std::vector<std::vector<uint8_t>>> variants(families.size());
-  for (size_t f = 0; f < families.size(); f++) {
-    for (int v = 0; v < 4; v++) {
-      std::vector<uint8_t> images = families[f].images;
-      for (int s = 0; s < cbm::kNumSets; s++)
-        for (int c = 0; c < 3; c++)
-          sweep::set_termination(&images[s * cbm::kImageBytes], c, v == c + 1 ? 0 : kDisabled);
-      variants[f].push_back(images);
-    }
+  // Every threshold off, so that each decode runs to the end and reports its checkpoint metrics
+  std::vector<std::vector<uint8_t>> open_images(family_count);
+  for (size_t f = 0; f < family_count; f++) {
+    open_images[f] = families[f].images;
+    for (int s = 0; s < cbm::kNumSets; s++)
+      for (int c = 0; c < cbm::kNumClasses; c++)
+        for (int k = 0; k < 3; k++)
+          sweep::set_termination(&open_images[f][s * cbm::kImageBytes], c, k, kDisabled);
   }
-
-  std::mutex lock;
-  std::vector<std::vector<std::vector<std::vector<int>>>> metrics(
-      families.size(), std::vector<std::vector<std::vector<int>>>(
-                           cbm::kNumSets, std::vector<std::vector<int>>(3)));
-  std::vector<std::vector<long>> samples(families.size(), std::vector<long>(cbm::kNumSets, 0));
-
-  std::vector<Point> points = options.points;
-  if (points.empty())
-    for (int al : options.levels)
-      for (int a_len : options.sizes) points.push_back({al, a_len, options.snr});
 
   std::vector<int> lists = options.lists;
   if (lists.empty()) lists.push_back(options.list_size);
 
-  for (int list_size : lists) {
-    for (const Point &config : points) {
-      Options local = options;
-      local.list_size = list_size;
-      int al = config.al;
-      int a_len = config.a_len;
-      const std::vector<double> &snrs = config.snr;
-      sweep::Code code;
-      if (!code_for(options, al, a_len, code)) continue;
-      std::printf("calibrate: %s, L=%d, %ld frames at each of %zu points from %.2f to %.2f dB\n",
-                  config_name(code).c_str(), local.list_size, options.frames, snrs.size(),
-                  snrs.front(), snrs.back());
-      std::fflush(stdout);
-      long total = options.frames * static_cast<long>(snrs.size());
-      parallel(total, options.threads, [&](long index) {
-        size_t point = index % snrs.size();
-        double snr = snrs[point];
-        sweep::Random random(sweep::mix_seed(options.seed ^ 0x63616C6962ull, 1000 * al + a_len,
-                                             point, index / snrs.size()));
-        std::vector<uint8_t> payload = random_payload(code, random);
-        int rnti = static_cast<int>(random.next() % options.rnti_count);
-        std::vector<int8_t> llrs = sweep::to_int8(
-            options.noise_only
-                ? sweep::noise_llrs(code.model.e, snr, random)
-                : sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random));
-        int expected = code.pbch ? CBM_RNTI_NONE : rnti;
+  // Metrics of correct decodes by list, family, set, class and checkpoint
+  using Pool = std::vector<int>;
+  std::vector<std::vector<std::vector<Pool>>> pool(
+      lists.size(), std::vector<std::vector<Pool>>(
+                        family_count, std::vector<Pool>(cbm::kNumSets * cbm::kNumClasses * 3)));
+  auto slot = [](int set, int code_class, int k) { return (set * cbm::kNumClasses + code_class) * 3 + k; };
 
-        for (size_t f = 0; f < families.size(); f++) {
-          cbm_result_t result = decode_model(code, local, llrs, variants[f][0].data(),
-                                             families[f].boundary);
-          if (!options.noise_only && !model_correct(result, payload, expected)) continue;
-          int metric[3];
-          for (int c = 0; c < 3; c++) {
-            cbm_result_t stop = decode_model(code, local, llrs, variants[f][c + 1].data(),
-                                             families[f].boundary);
-            metric[c] = stop.status == CBM_STATUS_EARLY_TERM ? stop.metric : 0;
+  for (size_t li = 0; li < lists.size(); li++) {
+    Options local = options;
+    local.list_size = lists[li];
+    for (const Point &config : options.points) {
+      sweep::Code code;
+      if (!code_for(options, config.al, config.a_len, code, config.pbch)) continue;
+      int code_class = code.model.code_class;
+      std::printf("calibrate: %s class %d, L=%d, %ld frames a point from %.2f dB\n",
+                  config_name(code).c_str(), code_class, local.list_size, options.frames,
+                  config.snr.front());
+      std::printf("  Es/N0 dB");
+      for (const sweep::Family &family : families) std::printf("  %9s", family.name.c_str());
+      std::printf("  sets\n");
+      std::fflush(stdout);
+
+      // Decode every point until the sets run out at the top
+      std::vector<std::vector<Outcome>> outcomes;
+      std::vector<std::vector<long>> errors;
+      for (size_t point = 0; point < config.snr.size(); point++) {
+        double snr = config.snr[point];
+        std::vector<Outcome> results(options.frames * family_count);
+        parallel(options.frames, options.threads, [&](long frame) {
+          sweep::Random random(sweep::mix_seed(
+              options.seed ^ 0x63616C6962ull, 1000 * config.al + code.a_len + (code.pbch ? 500 : 0),
+              static_cast<uint64_t>(std::llround(snr * 1000) + 100000), frame));
+          std::vector<uint8_t> payload = random_payload(code, random);
+          int rnti = static_cast<int>(random.next() % options.rnti_count);
+          std::vector<int8_t> llrs =
+              sweep::to_int8(sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random));
+          int expected = code.pbch ? CBM_RNTI_NONE : rnti;
+          for (size_t f = 0; f < family_count; f++) {
+            cbm_result_t result = decode_model(code, local, llrs, open_images[f].data(),
+                                               families[f].boundary);
+            Outcome &outcome = results[frame * family_count + f];
+            outcome.correct = model_correct(result, payload, expected);
+            outcome.set = result.set;
+            for (int k = 0; k < 3; k++) outcome.metric[k] = result.checkpoint_metric[k];
           }
-          std::lock_guard<std::mutex> guard(lock);
-          samples[f][result.set]++;
-          for (int c = 0; c < 3; c++) metrics[f][result.set][c].push_back(metric[c]);
+        });
+
+        std::vector<long> wrong(family_count, 0);
+        int low = cbm::kNumSets, high = -1;
+        for (long frame = 0; frame < options.frames; frame++) {
+          for (size_t f = 0; f < family_count; f++) {
+            const Outcome &outcome = results[frame * family_count + f];
+            wrong[f] += outcome.correct ? 0 : 1;
+            low = std::min(low, outcome.set);
+            high = std::max(high, outcome.set);
+          }
         }
-      });
+        std::printf("  %8.2f", snr);
+        for (size_t f = 0; f < family_count; f++)
+          std::printf("  %9.5f", static_cast<double>(wrong[f]) / options.frames);
+        std::printf("  %d-%d\n", low, high);
+        std::fflush(stdout);
+        outcomes.push_back(std::move(results));
+        errors.push_back(wrong);
+        if (low == cbm::kNumSets - 1) break;
+      }
+
+      // Pool the points at and above each family's own 1% point
+      for (size_t f = 0; f < family_count; f++) {
+        size_t first = outcomes.size();
+        while (first > 0 && 100 * errors[first - 1][f] <= options.frames) first--;
+        long correct = 0;
+        for (size_t point = first; point < outcomes.size(); point++) {
+          for (long frame = 0; frame < options.frames; frame++) {
+            const Outcome &outcome = outcomes[point][frame * family_count + f];
+            if (!outcome.correct) continue;
+            correct++;
+            for (int k = 0; k < 3; k++)
+              if (outcome.metric[k] >= 0)
+                pool[li][f][slot(outcome.set, code_class, k)].push_back(outcome.metric[k]);
+          }
+        }
+        if (first == outcomes.size())
+          std::printf("  %s: no point at or below 1%% BLER, no samples\n", families[f].name.c_str());
+        else
+          std::printf("  %s: %ld correct decodes from %.2f dB up%s\n", families[f].name.c_str(),
+                      correct, config.snr[first],
+                      first == 0 ? " (the range starts at or above the 1% point)" : "");
+      }
+      std::fflush(stdout);
     }
   }
 
-  // Thresholds above the chosen quantile of correct frames, by the margin
+  // Thresholds from each list with enough samples, the largest of them
   std::FILE *output = options.output.empty() ? nullptr : std::fopen(options.output.c_str(), "w");
   if (!options.output.empty() && !output) {
     std::fprintf(stderr, "cb_sweep: cannot write %s\n", options.output.c_str());
     return 2;
   }
-  auto quantile = [](std::vector<int> &values, double q) {
-    std::sort(values.begin(), values.end());
-    size_t index = static_cast<size_t>(std::ceil(q * values.size()));
-    return values[std::min(values.size() - 1, index == 0 ? 0 : index - 1)];
-  };
-  for (size_t f = 0; f < families.size(); f++) {
-    std::printf("calibrate: %s %s metrics, thresholds at quantile %.4f and margin %.2f\n",
-                families[f].name.c_str(), options.noise_only ? "noise-only" : "correct-frame",
-                options.quantile, options.margin);
-    std::printf("  set  frames  median C1/C2/C3     q C1/C2/C3        max C1/C2/C3     ->  C1 C2 C3\n");
+  for (size_t f = 0; f < family_count; f++) {
+    std::printf("calibrate: %s thresholds, 99.9%% point of at least %d correct decodes per list\n",
+                families[f].name.c_str(), kMinSamples);
+    std::printf("  set class  samples by list          C1     C2     C3\n");
     for (int s = 0; s < cbm::kNumSets; s++) {
-      int threshold[3], median[3] = {-1, -1, -1}, high[3] = {-1, -1, -1}, most[3] = {-1, -1, -1};
-      for (int c = 0; c < 3; c++) {
-        std::vector<int> &values = metrics[f][s][c];
-        threshold[c] = kDisabled;
-        if (values.empty()) continue;
-        median[c] = quantile(values, 0.5);
-        high[c] = quantile(values, options.quantile);
-        most[c] = values.back();
-        threshold[c] = std::min(kDisabled - 1, static_cast<int>(std::ceil(high[c] * options.margin)) + 1);
+      for (int c = 0; c < cbm::kNumClasses; c++) {
+        int threshold[3] = {kDisabled, kDisabled, kDisabled};
+        std::string counts;
+        for (int k = 0; k < 3; k++) {
+          for (size_t li = 0; li < lists.size(); li++) {
+            Pool &values = pool[li][f][slot(s, c, k)];
+            if (k == 0) counts += (counts.empty() ? "" : "/") + std::to_string(values.size());
+            if (static_cast<int>(values.size()) < kMinSamples) continue;
+            std::sort(values.begin(), values.end());
+            int value = std::min(kDisabled - 1, quantile_999(values));
+            threshold[k] = threshold[k] == kDisabled ? value : std::max(threshold[k], value);
+          }
+        }
+        if (threshold[0] == kDisabled && threshold[1] == kDisabled && threshold[2] == kDisabled)
+          continue;
+        std::printf("  %3d %5d  %-22s %6d %6d %6d\n", s, c, counts.c_str(), threshold[0],
+                    threshold[1], threshold[2]);
+        if (output)
+          std::fprintf(output, "%s %d %d %d %d %d\n", families[f].name.c_str(), s, c, threshold[0],
+                       threshold[1], threshold[2]);
       }
-      std::printf("  %3d  %6zu  %5d %5d %5d   %5d %5d %5d   %5d %5d %5d  ->  %d %d %d\n", s,
-                  metrics[f][s][0].size(), median[0], median[1], median[2], high[0], high[1],
-                  high[2], most[0], most[1], most[2], threshold[0], threshold[1], threshold[2]);
-      if (output)
-        std::fprintf(output, "%s %d %d %d %d\n", families[f].name.c_str(), s, threshold[0],
-                     threshold[1], threshold[2]);
     }
   }
   if (output) std::fclose(output);

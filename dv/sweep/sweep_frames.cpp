@@ -14,7 +14,8 @@ namespace {
 
 constexpr uint32_t kCrcPoly = 0x1B2B117;
 constexpr int kCrcBits = 24;
-constexpr int kTerminationByte = 22;
+constexpr int kTerminationByte = 950;
+constexpr int kClassBytes = 6;
 constexpr int kLanes = 32;
 constexpr int kForkCycles = 4;
 
@@ -176,13 +177,15 @@ bool load_family(const std::string &folder, const std::string &name, Family &fam
   return true;
 }
 
-void set_termination(uint8_t *image, int checkpoint, int value) {
-  image[kTerminationByte + 2 * checkpoint] = static_cast<uint8_t>(value & 0xFF);
-  image[kTerminationByte + 2 * checkpoint + 1] = static_cast<uint8_t>((value >> 8) & 0xFF);
+void set_termination(uint8_t *image, int code_class, int checkpoint, int value) {
+  int byte = kTerminationByte + kClassBytes * code_class + 2 * checkpoint;
+  image[byte] = static_cast<uint8_t>(value & 0xFF);
+  image[byte + 1] = static_cast<uint8_t>((value >> 8) & 0xFF);
 }
 
-int termination(const uint8_t *image, int checkpoint) {
-  return image[kTerminationByte + 2 * checkpoint] | image[kTerminationByte + 2 * checkpoint + 1] << 8;
+int termination(const uint8_t *image, int code_class, int checkpoint) {
+  int byte = kTerminationByte + kClassBytes * code_class + 2 * checkpoint;
+  return image[byte] | image[byte + 1] << 8;
 }
 
 // Count f and g chunks, fork steps of 4 cycles and the sums of rate-0 and
@@ -215,6 +218,11 @@ CycleEstimate estimate_cycles(const Code &code, int list_size) {
     if (model.node_class[level][offset >> level] != cbm::kGeneric) {
       const cbm::Node &node = model.schedule[next++];
       cycles += terminal(node);
+      for (int c = 1; c <= 3; c++) {
+        int mark = c * model.n / 4;
+        if (node.offset < mark && mark <= node.offset + (1 << node.level))
+          estimate.checkpoint[c - 1] = cycles;
+      }
       estimate.end_leaf.push_back(node.offset + (1 << node.level));
       estimate.cumulative.push_back(cycles);
       return;

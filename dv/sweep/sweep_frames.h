@@ -63,14 +63,15 @@ struct Family {
 };
 
 bool load_family(const std::string &folder, const std::string &name, Family &family);
-void set_termination(uint8_t *image, int checkpoint, int value);
-int termination(const uint8_t *image, int checkpoint);
+void set_termination(uint8_t *image, int code_class, int checkpoint, int value);
+int termination(const uint8_t *image, int code_class, int checkpoint);
 
 // Cycle estimate of the decoder from the node schedule
 struct CycleEstimate {
   std::vector<int> end_leaf;
   std::vector<int> cumulative;
   int full = 0;
+  int checkpoint[3] = {-1, -1, -1};
 };
 
 CycleEstimate estimate_cycles(const Code &code, int list_size);

@@ -5,14 +5,15 @@ SWEEP_BUILD := $(BUILD_DIR)/sweep
 SWEEP := $(SWEEP_BUILD)/cb_sweep
 SWEEP_SOURCES := $(wildcard $(SWEEP_DIR)/*.cpp) $(CBM_SOURCES) dv/model/float/cb_float_model.cpp
 SWEEP_HEADERS := $(wildcard $(SWEEP_DIR)/*.h) $(CBM_HEADERS) dv/model/float/cb_float_model.h
-SWEEP_THREADS ?= $(shell nproc)
+SWEEP_THREADS ?= 4
 SWEEP_FAMILY ?= ib
 SWEEP_SEED ?= 1
+SWEEP_IMAGES ?= tables/images
 SWEEP_FRAMES ?= 20000
 SWEEP_NOISE_FRAMES ?= 20000
 SWEEP_ALARM_FRAMES ?= 200000
 SWEEP_OPTIONS = --family $(SWEEP_FAMILY) --seed $(SWEEP_SEED) --threads $(SWEEP_THREADS) \
-  --images tables/images
+  --images $(SWEEP_IMAGES)
 
 # Accuracy table: AL/A/Es-N0 range in dB, starting about 1 dB below the float 1% point
 SWEEP_ACCURACY_POINTS := 2/12/-4.5:4:0.5 2/140/3.5:10:0.5 4/12/-7.5:2:0.5 \
@@ -21,9 +22,22 @@ SWEEP_ACCURACY_POINTS := 2/12/-4.5:4:0.5 2/140/3.5:10:0.5 4/12/-7.5:2:0.5 \
 # Noise-only candidates at the float 1% point of each configuration
 SWEEP_NOISE_POINTS := 2/12/-3.35 2/140/4.71 4/12/-6.51 4/140/0.62 8/12/-9.63 8/140/-2.63
 
-# Calibration: each code from 1 dB below its 1% point of the bit-exact model up to 12 dB
-SWEEP_CALIBRATION_POINTS := 1/12/-1:12:0.5 2/12/-4:12:0.5 2/140/4:12:0.5 4/12/-7:12:0.5 \
-  4/140/-0.5:12:0.5 8/12/-8:12:0.5 8/140/-3.5:12:0.5 16/12/-11.5:12:0.5 16/140/-5:12:0.5
+# Calibration codes by class, each from below its 1% point up to the top set
+SWEEP_CALIBRATION_FRAMES ?= 1000
+SWEEP_CALIBRATION_LISTS ?= 2,8
+sweep_range = $(1)/$(2)/$(3):10:0.5
+SWEEP_CALIBRATION_POINTS := \
+  $(call sweep_range,1,12,-1.5) $(call sweep_range,1,24,-0.5) $(call sweep_range,1,40,1) \
+  $(call sweep_range,1,64,3.5) \
+  $(call sweep_range,2,12,-5) $(call sweep_range,2,24,-4) $(call sweep_range,2,40,-3) \
+  $(call sweep_range,2,64,-1.5) $(call sweep_range,2,100,1) $(call sweep_range,2,140,3) \
+  $(call sweep_range,4,12,-8) $(call sweep_range,4,24,-7.5) $(call sweep_range,4,40,-6.5) \
+  $(call sweep_range,4,64,-5) $(call sweep_range,4,100,-3) $(call sweep_range,4,140,-1) \
+  $(call sweep_range,8,12,-11) $(call sweep_range,8,24,-10.5) $(call sweep_range,8,40,-9.5) \
+  $(call sweep_range,8,64,-8) $(call sweep_range,8,100,-6) $(call sweep_range,8,140,-4) \
+  $(call sweep_range,16,12,-14) $(call sweep_range,16,24,-13.5) $(call sweep_range,16,40,-12.5) \
+  $(call sweep_range,16,64,-11) $(call sweep_range,16,100,-9) $(call sweep_range,16,140,-7) \
+  $(call sweep_range,8,pbch,-8.5)
 
 $(SWEEP): $(SWEEP_SOURCES) $(SWEEP_HEADERS)
 	@mkdir -p $(dir $@)
@@ -60,15 +74,12 @@ sweep-falsealarm: $(SWEEP)
 	$(SWEEP) noise $(SWEEP_OPTIONS) --frames $(SWEEP_ALARM_FRAMES) --rntis 8 --float \
 	  $(addprefix --point ,$(SWEEP_NOISE_POINTS))
 
-# Recalibrate C1 to C3 of every family and regenerate the table images
+# Thresholds of every family, set and class, then the table images that carry them
 sweep-calibrate: $(SWEEP)
-	@echo "sweep: calibrating the termination thresholds"
-	@rm -f $(SWEEP_BUILD)/termination.txt
-	@for family in ib uniform; do \
-	  $(SWEEP) calibrate $(SWEEP_OPTIONS) --family $$family --lists 8,2 --frames 150 \
-	    $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS)) --output $(SWEEP_BUILD)/$$family.txt; \
-	  cat $(SWEEP_BUILD)/$$family.txt >> $(SWEEP_BUILD)/termination.txt; \
-	done
+	@echo "sweep: calibrating the termination thresholds, $(SWEEP_CALIBRATION_FRAMES) frames a point"
+	$(SWEEP) calibrate $(SWEEP_OPTIONS) --family uniform,ib --lists $(SWEEP_CALIBRATION_LISTS) \
+	  --frames $(SWEEP_CALIBRATION_FRAMES) $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS)) \
+	  --output $(SWEEP_BUILD)/termination.txt
 	cp $(SWEEP_BUILD)/termination.txt tables/termination.txt
 	$(PYTHON) tables/gen_tables.py
 
