@@ -114,8 +114,10 @@ module cb_core
   node_t                                                            node;
   info_t         [          MaxK-1:0]                               info;
   logic                                                             mode3;
-  logic          [               7:0][MetricEntryW-1:0]             metric_tbl;
-  logic          [NumCheckpoints-1:0][     MetricW-1:0]             term_thr;
+  logic          [     NumDepths-1:0][MetricTableW-1:0]             metric_tbl;
+  logic          [NumCodeClasses-1:0][    TermSetW-1:0]             term_thr;
+  logic          [        ClassW-1:0]                               code_class;
+  logic          [        DepthW-1:0]                               op_depth;
   logic                                                             op_valid;
   logic                                                             op_g;
   logic          [               3:0]                               op_level;
@@ -353,6 +355,7 @@ module cb_core
       .k_o           (k),
       .a_len_o       (a_len),
       .pbch_o        (pbch),
+      .code_class_o  (code_class),
       .num_nodes_o   (num_nodes),
       .node_addr_i   (node_addr),
       .node_o        (node),
@@ -376,6 +379,7 @@ module cb_core
       .op_valid_i   (op_valid),
       .op_g_i       (op_g),
       .op_level_i   (op_level),
+      .op_depth_i   (op_depth),
       .op_chunk_i   (op_chunk),
       .op_psum_i    (op_psum),
       .path_active_i(path_active),
@@ -397,6 +401,7 @@ module cb_core
       .k_i          (k),
       .a_len_i      (a_len),
       .pbch_i       (pbch),
+      .code_class_i (code_class),
       .num_nodes_i  (num_nodes),
       .node_addr_o  (node_addr),
       .node_i       (node),
@@ -407,6 +412,7 @@ module cb_core
       .op_valid_o   (op_valid),
       .op_g_o       (op_g),
       .op_level_o   (op_level),
+      .op_depth_o   (op_depth),
       .op_chunk_o   (op_chunk),
       .op_psum_o    (op_psum),
       .path_active_o(path_active),

@@ -16,18 +16,20 @@ module cb_path
     input  logic    [            KW-1:0]                               k_i,
     input  logic    [               7:0]                               a_len_i,
     input  logic                                                       pbch_i,
+    input  logic    [        ClassW-1:0]                               code_class_i,
     input  logic    [        NodeIdxW:0]                               num_nodes_i,
     output logic    [      NodeIdxW-1:0]                               node_addr_o,
     input  node_t                                                      node_i,
     input  info_t   [          MaxK-1:0]                               info_i,
     // Active table fields
     input  logic                                                       mode3_i,
-    input  logic    [               7:0][MetricEntryW-1:0]             metric_tbl_i,
-    input  logic    [NumCheckpoints-1:0][     MetricW-1:0]             term_thr_i,
+    input  logic    [     NumDepths-1:0][MetricTableW-1:0]             metric_tbl_i,
+    input  logic    [NumCodeClasses-1:0][    TermSetW-1:0]             term_thr_i,
     // PE array
     output logic                                                       op_valid_o,
     output logic                                                       op_g_o,
     output logic    [               3:0]                               op_level_o,
+    output logic    [        DepthW-1:0]                               op_depth_o,
     output logic    [               3:0]                               op_chunk_o,
     output logic    [          MaxL-1:0][     PeWidth-1:0]             op_psum_o,
     output logic    [          MaxL-1:0]                               path_active_o,
@@ -54,7 +56,12 @@ module cb_path
   localparam int unsigned NumCands = 2 * MaxL;
   localparam int unsigned SegIdxW = $clog2((MaxK + Lanes - 1) / Lanes + 1);
 
-  logic [7:0][MetricEntryW-1:0] metric_tbl;
+  metric_tbl_t [NumDepths-1:0] depth_metric;
+  term_thr_t [NumCodeClasses-1:0] class_thr;
+  logic [DepthW-1:0] node_depth;
+  metric_tbl_t node_metric;
+  metric_tbl_t metric_tbl;
+  term_thr_t term_thr;
   logic [3:0] node_level;
   logic [MaxL-1:0][PeWidth-1:0] node_lanes;
   logic [MaxL-1:0][PenParts-1:0][PartW-1:0] part_zero;
@@ -112,13 +119,33 @@ module cb_path
   logic [SegIdxW-1:0] read_seg;
   logic [SegIdxW-1:0] read_seg_next;
 
-  // Fold the 3-bit clamp into a registered copy of the metric table
-  // The active table copy only changes at a swap, which comes before start, so the copy is
-  // settled long before the first node decision reads it.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned m = 0; m < 8; m++) begin
-      metric_tbl[m] <= (mode3_i && m > 3) ? metric_tbl_i[3] : metric_tbl_i[m];
+  assign depth_metric = metric_tbl_i;
+  assign class_thr = term_thr_i;
+
+  // Pick the metric table of the node's depth
+  assign node_depth = DepthW'(n_log2_i - node_i.level);
+
+  always_comb begin
+    node_metric = '0;
+    for (int unsigned d = 0; d < NumDepths; d++) begin
+      node_metric |= depth_metric[d] & {MetricTableW{node_depth == DepthW'(d + 1)}};
     end
+  end
+
+  // Fold the 3-bit clamp into a registered copy of the node's table
+  // The copy follows the plan's node one cycle behind, like the lane masks of the sequencer,
+  // so it is settled when the node's first indices reach the penalty and order units.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned m = 0; m < MetricEntries; m++) begin
+      metric_tbl[m] <= (mode3_i && m > 3) ? node_metric[3] : node_metric[m];
+    end
+  end
+
+  // Keep the termination thresholds of the pair's code class
+  // The plan and the table copy change only at a swap, ahead of start, so the choice is
+  // settled long before the first checkpoint.
+  always_ff @(posedge clk_i) begin
+    term_thr <= class_thr[code_class_i];
   end
 
   cb_path_ctrl #(
@@ -138,6 +165,7 @@ module cb_path
       .op_valid_o          (op_valid_o),
       .op_g_o              (op_g_o),
       .op_level_o          (op_level_o),
+      .op_depth_o          (op_depth_o),
       .op_chunk_o          (op_chunk_o),
       .path_active_o       (path_active_o),
       .res_valid_i         (res_valid_i),
@@ -206,7 +234,7 @@ module cb_path
       .clear_i             (post_clear),
       .k_i                 (k_i),
       .info_i              (info_i),
-      .term_thr_i          (term_thr_i),
+      .term_thr_i          (term_thr),
       .commit_i            (commit),
       .commit_cls_i        (commit_cls),
       .commit_level_i      (commit_level),
@@ -339,6 +367,9 @@ module cb_path
   `CB_ASSERT(path_sorted_count, sorted_valid |-> $countones(sorted_keep) == 32'(sorted_count))
   `CB_ASSERT(path_start_plan, start_i |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
   `CB_ASSERT(path_k_range, start_i |-> k_i <= KW'(MaxK) && 8'(k_i) > a_len_i)
+  `CB_ASSERT(path_code_class, start_i |-> code_class_i < ClassW'(NumCodeClasses))
+  `CB_ASSERT(path_node_depth,
+             commit |-> node_depth >= DepthW'(1) && node_depth <= DepthW'(NumDepths))
   `CB_ASSERT_KNOWN(path_done_known, done_o)
   `CB_ASSERT_KNOWN(path_op_known, op_valid_o)
   `CB_ASSERT_KNOWN(path_fork_known, fork_valid_o)

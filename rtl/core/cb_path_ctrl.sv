@@ -28,6 +28,7 @@ module cb_path_ctrl
     output logic                                                         op_valid_o,
     output logic                                                         op_g_o,
     output logic        [           3:0]                                 op_level_o,
+    output logic        [    DepthW-1:0]                                 op_depth_o,
     output logic        [           3:0]                                 op_chunk_o,
     output logic        [      MaxL-1:0]                                 path_active_o,
     input  logic                                                         res_valid_i,
@@ -124,6 +125,7 @@ module cb_path_ctrl
   logic [NodeIdxW:0] node_idx_d, node_idx_q;
   logic [OffsetW-1:0] offset_d, offset_q;
   logic [3:0] op_level_d, op_level_q;
+  logic [DepthW-1:0] op_depth_q;
   logic [3:0] op_chunk_d, op_chunk_q;
   logic op_g_d, op_g_q;
   logic res_node_q;
@@ -604,6 +606,7 @@ module cb_path_ctrl
       node_idx_q <= '0;
       offset_q <= '0;
       op_level_q <= '0;
+      op_depth_q <= '0;
       op_chunk_q <= '0;
       op_g_q <= 1'b0;
       res_node_q <= 1'b0;
@@ -631,6 +634,8 @@ module cb_path_ctrl
       node_idx_q <= node_idx_d;
       offset_q <= offset_d;
       op_level_q <= op_level_d;
+      // Register the depth beside the level so that the PE table select decodes a register
+      op_depth_q <= DepthW'(n_log2_i - op_level_d);
       op_chunk_q <= op_chunk_d;
       op_g_q <= op_g_d;
       res_node_q <= op_valid_o && op_at_node;
@@ -701,6 +706,7 @@ module cb_path_ctrl
   // Outputs
   assign op_g_o = op_g_q;
   assign op_level_o = op_level_q;
+  assign op_depth_o = op_depth_q;
   assign op_chunk_o = op_chunk_q;
   assign path_active_o = active_q;
   assign node_level_o = node_level_q;
@@ -754,6 +760,7 @@ module cb_path_ctrl
   `CB_ASSERT(ctrl_fast_node_size,
              state_q == StResult && node_i.cls != NODE_RATE0 |-> level <= 4'(PosW))
   `CB_ASSERT(ctrl_list_size, start_i |-> list_size_i != LIST_NONE)
+  `CB_ASSERT(ctrl_op_depth, state_q == StIssue |-> op_depth_q == DepthW'(n_log2_i - op_level_q))
   `CB_ASSERT(ctrl_node_level_settled, state_q == StResult |-> node_level_q == level)
   `CB_ASSERT(
       ctrl_best_settled,

@@ -5,34 +5,35 @@
 module cb_pe
   import cb_pkg::*;
 (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
     // idle-half writes
-    input  logic                                                    chan_we_i,
-    input  logic [               3:0]                               chan_row_i,
-    input  logic [       PeWidth-1:0][      IndexW-1:0]             chan_data_i,
-    input  logic                                                    tcopy_we_i,
-    input  logic [               5:0]                               tcopy_row_i,
-    input  logic [             127:0]                               tcopy_data_i,
-    input  logic                                                    swap_i,
+    input  logic                                                       chan_we_i,
+    input  logic        [               3:0]                           chan_row_i,
+    input  logic        [       PeWidth-1:0][  IndexW-1:0]             chan_data_i,
+    input  logic                                                       tcopy_we_i,
+    input  logic        [               5:0]                           tcopy_row_i,
+    input  logic        [             127:0]                           tcopy_data_i,
+    input  logic                                                       swap_i,
     // active table fields
-    output logic                                                    mode3_o,
-    output logic [               7:0][MetricEntryW-1:0]             metric_tbl_o,
-    output logic [NumCheckpoints-1:0][     MetricW-1:0]             term_thr_o,
+    output logic                                                       mode3_o,
+    output metric_tbl_t [     NumDepths-1:0]                           metric_tbl_o,
+    output term_thr_t   [NumCodeClasses-1:0]                           term_thr_o,
     // operations
-    input  logic [               3:0]                               n_log2_i,
-    input  logic                                                    op_valid_i,
-    input  logic                                                    op_g_i,
-    input  logic [               3:0]                               op_level_i,
-    input  logic [               3:0]                               op_chunk_i,
-    input  logic [          MaxL-1:0][     PeWidth-1:0]             op_psum_i,
-    input  logic [          MaxL-1:0]                               path_active_i,
-    output logic                                                    res_valid_o,
-    output logic [          MaxL-1:0][     PeWidth-1:0][IndexW-1:0] res_o,
+    input  logic        [               3:0]                           n_log2_i,
+    input  logic                                                       op_valid_i,
+    input  logic                                                       op_g_i,
+    input  logic        [               3:0]                           op_level_i,
+    input  logic        [        DepthW-1:0]                           op_depth_i,
+    input  logic        [               3:0]                           op_chunk_i,
+    input  logic        [          MaxL-1:0][ PeWidth-1:0]             op_psum_i,
+    input  logic        [          MaxL-1:0]                           path_active_i,
+    output logic                                                       res_valid_o,
+    output logic        [          MaxL-1:0][ PeWidth-1:0][IndexW-1:0] res_o,
     // lazy copy
-    input  logic                                                    ptr_reset_i,
-    input  logic                                                    fork_valid_i,
-    input  logic [          MaxL-1:0][    PathIdxW-1:0]             fork_parent_i
+    input  logic                                                       ptr_reset_i,
+    input  logic                                                       fork_valid_i,
+    input  logic        [          MaxL-1:0][PathIdxW-1:0]             fork_parent_i
 );
 
   typedef logic [PeWidth-1:0][IndexW-1:0] row_t;
@@ -84,7 +85,7 @@ module cb_pe
       .we_i         (tcopy_we_i),
       .row_i        (tcopy_row_i),
       .data_i       (tcopy_data_i),
-      .level_i      (op_level_i),
+      .depth_i      (op_depth_i),
       .mode3_o      (mode3_o),
       .metric_tbl_o (metric_tbl_o),
       .term_thr_o   (term_thr_o),
@@ -143,6 +144,7 @@ module cb_pe
 
   `CB_ASSERT(NoOpWithFork, !(op_valid_i && fork_valid_i))
   `CB_ASSERT(OpLevelBelowN, op_valid_i |-> (op_level_i < n_log2_i))
+  `CB_ASSERT(OpDepthMatchesLevel, op_valid_i |-> (op_depth_i == DepthW'(n_log2_i - op_level_i)))
   `CB_ASSERT(CodeSizeInRange, op_valid_i |-> ((n_log2_i >= 4'd5) && (n_log2_i <= 4'(LogMaxN))))
   `CB_ASSERT(
       ChunkInRange,
@@ -152,8 +154,8 @@ module cb_pe
   `CB_ASSERT_KNOWN(ForkValidKnown, fork_valid_i)
   `CB_ASSERT_KNOWN(SwapKnown, swap_i)
   `CB_ASSERT_KNOWN(PtrResetKnown, ptr_reset_i)
-  `CB_ASSERT(OpControlsKnown, op_valid_i |-> !$isunknown({op_g_i, op_level_i, op_chunk_i, n_log2_i,
-                                                          path_active_i}))
+  `CB_ASSERT(OpControlsKnown, op_valid_i |-> !$isunknown({op_g_i, op_level_i, op_depth_i,
+                                                          op_chunk_i, n_log2_i, path_active_i}))
   `CB_ASSERT(ForkParentsKnown, fork_valid_i |-> !$isunknown(fork_parent_i))
 
 endmodule

@@ -5,53 +5,60 @@
 module cb_pe_tcopy
   import cb_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        active_half_i,
-    input  logic                                        we_i,
-    input  logic [     ImageRowW-1:0]                   row_i,
-    input  logic [      AxiDataW-1:0]                   data_i,
-    input  logic [               3:0]                   level_i,
-    output logic                                        mode3_o,
-    output logic [               7:0][MetricEntryW-1:0] metric_tbl_o,
-    output logic [NumCheckpoints-1:0][     MetricW-1:0] term_thr_o,
-    output logic [       FTableW-1:0]                   f_tbl_o,
-    output logic [       GTableW-1:0]                   g_tbl_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             active_half_i,
+    input  logic                             we_i,
+    input  logic        [     ImageRowW-1:0] row_i,
+    input  logic        [      AxiDataW-1:0] data_i,
+    input  logic        [        DepthW-1:0] depth_i,
+    output logic                             mode3_o,
+    output metric_tbl_t [     NumDepths-1:0] metric_tbl_o,
+    output term_thr_t   [NumCodeClasses-1:0] term_thr_o,
+    output logic        [       FTableW-1:0] f_tbl_o,
+    output logic        [       GTableW-1:0] g_tbl_o
 );
 
   localparam int unsigned RowW = AxiDataW;
-  localparam int unsigned StageTableW = FTableW + GTableW;
-  localparam int unsigned RowsPerStage = StageBlockW / RowW;
-  localparam int unsigned FirstStageRow = 2;
-  localparam int unsigned HeaderW = 8 * MetricEntryW + NumCheckpoints * MetricW;
-  localparam int unsigned LastPartW = StageTableW - (RowsPerStage - 1) * RowW;
+  localparam int unsigned DepthTableW = FTableW + GTableW;
+  localparam int unsigned RowsPerDepth = DepthBlockW / RowW;
+  localparam int unsigned LastPartW = DepthTableW - (RowsPerDepth - 1) * RowW;
+  localparam int unsigned ThresholdSetW = NumCheckpoints * MetricW;
+  localparam int unsigned TailUsedW = TailThresholdBase + NumCodeClasses * ThresholdSetW;
+  localparam int unsigned TailRows = (TailUsedW + RowW - 1) / RowW;
+  localparam int unsigned TailLastW = TailUsedW - (TailRows - 1) * RowW;
 
   logic [            1:0]                  mode3_q;
-  logic [            1:0][    HeaderW-1:0] header_q;
+  logic [            1:0][  TailUsedW-1:0] tail_q;
 
   logic                                    idle_half;
-  logic [  NumStages-1:0][StageTableW-1:0] active_stages;
-  logic [    HeaderW-1:0]                  active_header;
-  logic [StageTableW-1:0]                  stage_table;
+  logic [  NumDepths-1:0][DepthTableW-1:0] active_depths;
+  logic [  TailUsedW-1:0]                  active_tail;
+  logic [DepthTableW-1:0]                  depth_table;
 
   assign idle_half = ~active_half_i;
 
-  // Store the used fields of each beat in the idle half. Thresholds and
-  // reserved bits are dropped because nothing downstream reads them.
+  // Store the used fields of each beat in the idle half. Beat 1, the quantizer
+  // thresholds and the reserved bits are dropped because nothing here reads them.
   always_ff @(posedge clk_i) begin
     if (we_i && (row_i == ImageRowW'(0))) begin
       mode3_q[idle_half] <= data_i[0];
     end
-    if (we_i && (row_i == ImageRowW'(1))) begin
-      header_q[idle_half] <= data_i[HeaderW-1:0];
+    for (int unsigned part = 0; part < TailRows - 1; part++) begin
+      if (we_i && (row_i == ImageRowW'(TailFirstRow + part))) begin
+        tail_q[idle_half][part*RowW+:RowW] <= data_i;
+      end
+    end
+    if (we_i && (row_i == ImageRowW'(TailFirstRow + TailRows - 1))) begin
+      tail_q[idle_half][(TailRows-1)*RowW+:TailLastW] <= data_i[TailLastW-1:0];
     end
   end
 
-  for (genvar stage = 0; stage < NumStages; stage++) begin : g_stage
-    localparam int unsigned FirstRow = FirstStageRow + RowsPerStage * stage;
-    localparam int unsigned LastPart = RowsPerStage - 1;
+  for (genvar depth = 0; depth < NumDepths; depth++) begin : g_depth
+    localparam int unsigned FirstRow = FirstDepthRow + RowsPerDepth * depth;
+    localparam int unsigned LastPart = RowsPerDepth - 1;
 
-    logic [1:0][StageTableW-1:0] table_q;
+    logic [1:0][DepthTableW-1:0] table_q;
 
     always_ff @(posedge clk_i) begin
       for (int unsigned part = 0; part < LastPart; part++) begin
@@ -64,34 +71,37 @@ module cb_pe_tcopy
       end
     end
 
-    assign active_stages[stage] = table_q[active_half_i];
+    assign active_depths[depth] = table_q[active_half_i];
   end
 
   // Select the active half
-  assign active_header = header_q[active_half_i];
+  assign active_tail = tail_q[active_half_i];
   assign mode3_o = mode3_q[active_half_i];
 
-  for (genvar entry = 0; entry < 8; entry++) begin : g_metric
-    assign metric_tbl_o[entry] = active_header[entry*MetricEntryW+:MetricEntryW];
+  for (genvar depth = 0; depth < NumDepths; depth++) begin : g_metric
+    assign metric_tbl_o[depth] = active_tail[depth*MetricTableW+:MetricTableW];
   end
 
-  for (genvar chk = 0; chk < NumCheckpoints; chk++) begin : g_thr
-    assign term_thr_o[chk] = active_header[8*MetricEntryW+chk*MetricW+:MetricW];
+  for (genvar cls = 0; cls < NumCodeClasses; cls++) begin : g_thr
+    assign term_thr_o[cls] = active_tail[TailThresholdBase+cls*ThresholdSetW+:ThresholdSetW];
   end
 
-  // Pick the stage that produces the operation's level
+  // Pick the tables of the operation's depth, counted from 1 at the channel
   always_comb begin
-    stage_table = '0;
-    for (int unsigned stage = 0; stage < NumStages; stage++) begin
-      stage_table |= active_stages[stage] & {StageTableW{level_i == 4'(stage)}};
+    depth_table = '0;
+    for (int unsigned depth = 0; depth < NumDepths; depth++) begin
+      depth_table |= active_depths[depth] & {DepthTableW{depth_i == DepthW'(depth + 1)}};
     end
   end
 
-  assign f_tbl_o = stage_table[FTableW-1:0];
-  assign g_tbl_o = stage_table[StageTableW-1:FTableW];
+  assign f_tbl_o = depth_table[FTableW-1:0];
+  assign g_tbl_o = depth_table[DepthTableW-1:FTableW];
 
   `CB_ASSERT(RowInRange, we_i |-> (row_i < ImageRowW'(TableCopyRows)))
   `CB_ASSERT_KNOWN(WriteEnableKnown, we_i)
-  `CB_ASSERT_INIT(StageLayoutValid, (RowsPerStage * RowW == StageBlockW) && (LastPartW <= RowW))
+  `CB_ASSERT_INIT(DepthLayoutValid, (RowsPerDepth * RowW == DepthBlockW) && (LastPartW <= RowW))
+  `CB_ASSERT_INIT(
+      TailLayoutValid,
+      (TailThresholdBase == NumDepths * MetricTableW) && (TailUsedW <= TailBlockW) && (FirstDepthRow + NumDepths * RowsPerDepth == TailFirstRow) && (TailFirstRow + TailBlockW / RowW == TableCopyRows))
 
 endmodule

@@ -19,6 +19,7 @@ module cb_plan
     output logic     [      KW-1:0] k_o,
     output logic     [         7:0] a_len_o,
     output logic                    pbch_o,
+    output logic     [  ClassW-1:0] code_class_o,
     output logic     [  NodeIdxW:0] num_nodes_o,
     input  logic     [NodeIdxW-1:0] node_addr_i,
     output node_t                   node_o,
@@ -51,6 +52,7 @@ module cb_plan
     rm_mode_e          rm_mode;
     logic [KW-1:0]     k;
     logic [NodeIdxW:0] num_nodes;
+    logic [ClassW-1:0] code_class;
   } plan_code_t;
 
   state_e state_d, state_q;
@@ -123,6 +125,7 @@ module cb_plan
         state_d = StScan;
       end
       StScan: begin
+        build_d.code_class = code_class_index(build_q.n_log2, build_q.k);
         if (tree_start) begin
           state_d = StTree;
         end
@@ -248,6 +251,7 @@ module cb_plan
   assign k_o = code_q[active_q].k;
   assign a_len_o = code_q[active_q].a_len;
   assign pbch_o = code_q[active_q].pbch;
+  assign code_class_o = code_q[active_q].code_class;
   assign num_nodes_o = code_q[active_q].num_nodes;
   assign node_o = node_t'(node_rdata[read_half_q]);
   assign unused_node_addr = ^node_addr_i[NodeIdxW-1:NodeAddrW];
@@ -294,6 +298,7 @@ module cb_plan
   `CB_ASSERT(LevelInRange, accept |-> prep_al_log2_i <= 3'd4)
   `CB_ASSERT(SwapWhenReady, swap_i |-> idle_ready_o)
   `CB_ASSERT(NodesFit, tree_done |-> tree_nodes <= (NodeIdxW + 1)'(NodeDepth))
+  `CB_ASSERT(ClassInRange, tree_done |-> build_q.code_class < ClassW'(NumCodeClasses))
   `CB_ASSERT(ActiveStable, !swap_i |=> active_q == $past(active_q))
   `CB_ASSERT_KNOWN(PrepReadyKnown, prep_ready_o)
   `CB_ASSERT_KNOWN(IdleReadyKnown, idle_ready_o)

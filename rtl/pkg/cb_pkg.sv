@@ -29,7 +29,7 @@ package cb_pkg;
   localparam int unsigned BankIdxW = 5;
   localparam int unsigned ImageBeats = 64;
   localparam int unsigned ImageRowW = 6;
-  localparam int unsigned TableCopyRows = 56;
+  localparam int unsigned TableCopyRows = 63;
   localparam int unsigned NumBoundaries = 15;
   localparam int unsigned BoundaryW = 12;
   localparam int unsigned GenerationW = 16;
@@ -40,12 +40,24 @@ package cb_pkg;
   localparam int unsigned NumCheckpoints = 3;
   localparam int unsigned FTableW = 192;
   localparam int unsigned GTableW = 512;
-  localparam int unsigned StageBlockW = 768;
+  localparam int unsigned DepthBlockW = 768;
+  localparam int unsigned FirstDepthRow = 2;
+  localparam int unsigned MetricEntries = 8;
+  localparam int unsigned MetricTableW = MetricEntries * MetricEntryW;
+  localparam int unsigned TailFirstRow = 56;
+  localparam int unsigned TailBlockW = 896;
+  localparam int unsigned TailThresholdBase = 432;
 
   // Code and decoder
   localparam int unsigned MaxN = 512;
   localparam int unsigned LogMaxN = 9;
-  localparam int unsigned NumStages = 9;
+  localparam int unsigned NumDepths = 9;
+  localparam int unsigned DepthW = 4;
+  localparam int unsigned NumCodeClasses = 9;
+  localparam int unsigned ClassW = 4;
+  localparam int unsigned MinClassLog2N = 7;
+  localparam int unsigned ClassSmallMaxK = 56;
+  localparam int unsigned ClassMediumMaxK = 100;
   localparam int unsigned MaxK = 164;
   localparam int unsigned MaxA = 140;
   localparam int unsigned MinA = 12;
@@ -60,6 +72,7 @@ package cb_pkg;
   localparam int unsigned MagW = 3;
   localparam int unsigned RecW = 10;
   localparam int unsigned MetricW = 16;
+  localparam int unsigned TermSetW = NumCheckpoints * MetricW;
   localparam int unsigned CyclesW = 12;
   localparam int unsigned MaxNodes = 512;
   localparam int unsigned NodeIdxW = 9;
@@ -107,6 +120,10 @@ package cb_pkg;
   } node_class_e;
 
   localparam logic [3:0] RntiIdxNone = 4'hf;
+
+  // Table fields read by the decoder
+  typedef logic [MetricEntries-1:0][MetricEntryW-1:0] metric_tbl_t;
+  typedef logic [NumCheckpoints-1:0][MetricW-1:0] term_thr_t;
 
   // Job staging words
   typedef struct packed {
@@ -241,6 +258,22 @@ package cb_pkg;
     if (16'(e) >= (16'd1 << n_log2)) return RM_REPETITION;
     if (k_x16 <= e_x7) return RM_PUNCTURE;
     return RM_SHORTEN;
+  endfunction
+
+  // Termination class 3(n - 7) + r, with r from K
+  function automatic logic [ClassW-1:0] code_class_index(input logic [3:0] n_log2,
+                                                         input logic [KW-1:0] k);
+    logic [ClassW-1:0] size_class;
+    logic [ClassW-1:0] rate_class;
+    size_class = (n_log2 > 4'(MinClassLog2N)) ? ClassW'(n_log2 - 4'(MinClassLog2N)) : '0;
+    if (k <= KW'(ClassSmallMaxK)) begin
+      rate_class = ClassW'(0);
+    end else if (k <= KW'(ClassMediumMaxK)) begin
+      rate_class = ClassW'(1);
+    end else begin
+      rate_class = ClassW'(2);
+    end
+    return ClassW'(3) * size_class + rate_class;
   endfunction
 
 endpackage

@@ -21,12 +21,13 @@ module cb_pe_tb;
   logic [             127:0]                   tcopy_data;
   logic                                        swap;
   logic                                        mode3;
-  logic [               7:0][MetricEntryW-1:0] metric_tbl;
-  logic [NumCheckpoints-1:0][     MetricW-1:0] term_thr;
+  metric_tbl_t [NumDepths-1:0] metric_tbl;
+  term_thr_t [NumCodeClasses-1:0] term_thr;
   logic [               3:0]                   n_log2;
   logic                                        op_valid;
   logic                                        op_g;
   logic [               3:0]                   op_level;
+  logic [DepthW-1:0] op_depth;
   logic [               3:0]                   op_chunk;
   logic [          MaxL-1:0][     PeWidth-1:0] op_psum;
   logic [          MaxL-1:0]                   path_active;
@@ -53,6 +54,7 @@ module cb_pe_tb;
       .op_valid_i   (op_valid),
       .op_g_i       (op_g),
       .op_level_i   (op_level),
+      .op_depth_i   (op_depth),
       .op_chunk_i   (op_chunk),
       .op_psum_i    (op_psum),
       .path_active_i(path_active),
@@ -125,8 +127,8 @@ module cb_pe_tb;
   endfunction
 
   function automatic logic [IndexW-1:0] expect_pe(
-      bit half, bit is_g, int unsigned stage, logic [IndexW-1:0] a, logic [IndexW-1:0] b, bit u);
-    int unsigned base = (2 + 6 * (stage - 1)) * ImageRowBits;
+      bit half, bit is_g, int unsigned depth, logic [IndexW-1:0] a, logic [IndexW-1:0] b, bit u);
+    int unsigned base = (2 + 6 * (depth - 1)) * ImageRowBits;
     int unsigned mag_a = a[2:0];
     int unsigned mag_b = b[2:0];
     bit sign;
@@ -144,6 +146,14 @@ module cb_pe_tb;
       mag = 3;
     end
     return {sign, 3'(mag)};
+  endfunction
+
+  function automatic bit tail_known(bit half);
+    if (!ref_row_known[half][0]) return 0;
+    for (int unsigned row = TailFirstRow; row < TableCopyRows; row++) begin
+      if (!ref_row_known[half][row]) return 0;
+    end
+    return 1;
   endfunction
 
   function automatic bit table_known(bit half);
@@ -169,18 +179,27 @@ module cb_pe_tb;
         fail($sformatf("path %0d result %h, expected %h", path, res[path], ref_res[path]));
       end
     end
-    if (ref_row_known[ref_half][0] && ref_row_known[ref_half][1]) begin
-      if (mode3 !== 1'(image_field(ref_half, 0, 1))) begin
-        fail($sformatf("mode3 %b", mode3));
-      end
-      for (int unsigned m = 0; m < 8; m++) begin
-        if (metric_tbl[m] !== MetricEntryW'(image_field(ref_half, 128 + 6 * m, 6))) begin
-          fail($sformatf("metric entry %0d is %0d", m, metric_tbl[m]));
+    if (ref_row_known[ref_half][0] && (mode3 !== 1'(image_field(ref_half, 0, 1)))) begin
+      fail($sformatf("mode3 %b", mode3));
+    end
+    if (tail_known(ref_half)) begin
+      int unsigned tail = TailFirstRow * ImageRowBits;
+      for (int unsigned d = 1; d <= NumDepths; d++) begin
+        for (int unsigned m = 0; m < MetricEntries; m++) begin
+          int unsigned want = image_field(ref_half, tail + 48 * (d - 1) + 6 * m, 6);
+          if (metric_tbl[d-1][m] !== MetricEntryW'(want)) begin
+            fail($sformatf("metric entry M_%0d[%0d] is %0d, expected %0d", d, m,
+                           metric_tbl[d-1][m], want));
+          end
         end
       end
-      for (int unsigned c = 0; c < NumCheckpoints; c++) begin
-        if (term_thr[c] !== MetricW'(image_field(ref_half, 176 + 16 * c, 16))) begin
-          fail($sformatf("termination threshold %0d is %h", c + 1, term_thr[c]));
+      for (int unsigned c = 0; c < NumCodeClasses; c++) begin
+        for (int unsigned k = 1; k <= NumCheckpoints; k++) begin
+          int unsigned want = image_field(ref_half, tail + 432 + 48 * c + 16 * (k - 1), 16);
+          if (term_thr[c][k-1] !== MetricW'(want)) begin
+            fail($sformatf("threshold C[%0d][%0d] is %h, expected %h", c, k, term_thr[c][k-1],
+                           want));
+          end
         end
       end
     end
@@ -210,7 +229,8 @@ module cb_pe_tb;
           a = ref_mem[ref_ptr[path][parent]][parent][index_a];
           b = ref_mem[ref_ptr[path][parent]][parent][index_b];
         end
-        expected[path][i] = expect_pe(ref_half, next_g, parent, a, b, next_psum[path][i]);
+        expected[path][i] = expect_pe(ref_half, next_g, code_log2 - next_level, a, b,
+                                      next_psum[path][i]);
       end
     end
     for (int unsigned path = 0; path < num_active; path++) begin
@@ -257,11 +277,13 @@ module cb_pe_tb;
     if (next_op) begin
       op_g = next_g;
       op_level = 4'(next_level);
+      op_depth = DepthW'(code_log2 - next_level);
       op_chunk = 4'(next_chunk);
       op_psum = next_psum;
     end else begin
       op_g = 1'($urandom);
       op_level = 4'($urandom);
+      op_depth = DepthW'($urandom);
       op_chunk = 4'($urandom);
       op_psum = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     end
@@ -496,6 +518,7 @@ module cb_pe_tb;
     fork_parent = '0;
     op_g = 0;
     op_level = '0;
+    op_depth = '0;
     op_chunk = '0;
     op_psum = '0;
     chan_row = '0;

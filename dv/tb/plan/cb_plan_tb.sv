@@ -18,6 +18,7 @@ module cb_plan_tb;
     int unsigned rm_mode;
     int unsigned k;
     int unsigned num_nodes;
+    int unsigned code_class;
     int unsigned cls[MaxPlanNodes];
     int unsigned level[MaxPlanNodes];
     int unsigned chk[MaxPlanNodes];
@@ -40,6 +41,7 @@ module cb_plan_tb;
   logic [KW-1:0] k;
   logic [7:0] a_len;
   logic pbch;
+  logic [ClassW-1:0] code_class;
   logic [NodeIdxW:0] num_nodes;
   logic [NodeIdxW-1:0] node_addr;
   node_t node;
@@ -70,6 +72,7 @@ module cb_plan_tb;
       .k_o           (k),
       .a_len_o       (a_len),
       .pbch_o        (pbch),
+      .code_class_o  (code_class),
       .num_nodes_o   (num_nodes),
       .node_addr_i   (node_addr),
       .node_o        (node),
@@ -101,16 +104,17 @@ module cb_plan_tb;
       plan_t p;
       fields = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d\n",
           p.a_len,
           p.pbch,
           p.al_log2,
           p.n_log2,
           p.rm_mode,
           p.k,
-          p.num_nodes
+          p.num_nodes,
+          p.code_class
       );
-      if (fields != 7) $fatal(1, "bad header of plan %0d", index);
+      if (fields != 8) $fatal(1, "bad header of plan %0d", index);
       if (p.num_nodes > MaxPlanNodes || p.k > MaxK) $fatal(1, "plan %0d too large", index);
       for (int node_index = 0; node_index < p.num_nodes; node_index++) begin
         fields =
@@ -194,6 +198,8 @@ module cb_plan_tb;
             p.pbch,
             p.num_nodes
             ));
+    if (code_class != ClassW'(p.code_class))
+      error($sformatf("%s: code class %0d, expected %0d", name(index), code_class, p.code_class));
     for (int bit_index = 0; bit_index < p.k; bit_index++) begin
       if (info[bit_index].is_crc != 1'(p.is_crc[bit_index])
           || info[bit_index].pos != 8'(p.pos[bit_index])
@@ -342,6 +348,15 @@ module cb_plan_tb;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors=FILE given");
     load_plans(path);
     $display("cb_plan_tb: %0d reference plans from %s", plans.size(), path);
+
+    // Every code class must be among the plans
+    for (int unsigned class_index = 0; class_index < NumCodeClasses; class_index++) begin
+      int unsigned count;
+      count = 0;
+      foreach (plans[index]) if (plans[index].code_class == class_index) count++;
+      $display("cb_plan_tb: code class %0d has %0d plans", class_index, count);
+      if (count == 0) error($sformatf("no plan of code class %0d", class_index));
+    end
 
     // Every code once in a shuffled order, then repeats that hit the held halves
     for (int index = 0; index < plans.size(); index++) order.push_back(index);

@@ -108,6 +108,19 @@ def checkpoint(start, level, N):
     return mark
 
 
+def code_class(n, K):
+    """Termination class 3(n - 7) + r of the decoder algorithm"""
+    if n < 7:
+        raise ValueError(f"no code class for N = {1 << n}")
+    if K <= 56:
+        r = 0
+    elif K <= 100:
+        r = 1
+    else:
+        r = 2
+    return 3 * (n - 7) + r
+
+
 @functools.lru_cache(maxsize=None)
 def crc_column(distance):
     """Parity of a single payload 1 followed by distance 0s, p_0 in bit 23"""
@@ -146,6 +159,7 @@ def plan(a_len, pbch, al_log2):
         "n_log2": n,
         "rm_mode": mode,
         "k": K,
+        "code_class": code_class(n, K),
         "frozen": frozen,
         "nodes": entries,
         "offsets": [start for _, _, start in nodes],
@@ -195,7 +209,7 @@ def sweep():
 def write_plan(out, p):
     out.write(
         f"{p['a_len']} {p['pbch']} {p['al_log2']} {p['n_log2']} {p['rm_mode']} "
-        f"{p['k']} {len(p['nodes'])}\n"
+        f"{p['k']} {len(p['nodes'])} {p['code_class']}\n"
     )
     for cls, level, chk in p["nodes"]:
         out.write(f"{cls} {level} {chk}\n")
