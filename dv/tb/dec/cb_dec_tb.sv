@@ -11,6 +11,9 @@ module cb_dec_tb;
   localparam int unsigned NumClasses = 5;
   localparam int unsigned RandomCases = 40;
   localparam int UnlistedRnti = -2;
+  localparam int unsigned TailByte = 16 * TailFirstRow;
+  localparam int unsigned ThresholdByte = TailByte + TailThresholdBase / 8;
+  localparam int unsigned NoStop = 16'hffff;
 
   import "DPI-C" function void dec_model_image_byte(
     input int index,
@@ -53,6 +56,7 @@ module cb_dec_tb;
     int weak_percent;
     string image;
     int stop_scale;
+    int depth_metrics;
   } case_t;
 
   logic clk;
@@ -90,6 +94,7 @@ module cb_dec_tb;
   int errors;
   int decodes;
   int full_cycles;
+  int checkpoint_stops;
 
   int cycle_count;
   bit node_open;
@@ -173,8 +178,29 @@ module cb_dec_tb;
     end
   end
 
-  // Read a committed table image and hand it to the model
-  task automatic load_image(input string name, input int stop_scale);
+  // Code class of the decoder algorithm, from n and K
+  function automatic int code_class_of(input int n_log2, input int k);
+    int rate_class;
+    rate_class = (k <= 56) ? 0 : ((k <= 100) ? 1 : 2);
+    return 3 * (n_log2 - 7) + rate_class;
+  endfunction
+
+  function automatic void put_image_bits(input int position, input int width, input int value);
+    for (int b = 0; b < width; b++) begin
+      int bit_pos;
+      bit_pos = position + b;
+      image[bit_pos/8][bit_pos%8] = 1'((value >> b) & 1);
+    end
+  endfunction
+
+  function automatic void put_threshold(input int code_class, input int checkpoint, input int value);
+    image[ThresholdByte+6*code_class+2*(checkpoint-1)]   = 8'(value & 'hff);
+    image[ThresholdByte+6*code_class+2*(checkpoint-1)+1] = 8'(value >> 8);
+  endfunction
+
+  // Read a committed table image, adjust its tail and hand it to the model
+  task automatic load_image(input string name, input int stop_scale, input int depth_metrics,
+                            input int code_class);
     int fd;
     int count;
     string path;
@@ -188,11 +214,26 @@ module cb_dec_tb;
     if (count != 1024) begin
       $fatal(1, "cb_dec_tb: %s holds %0d bytes", path, count);
     end
-    // Set the three checkpoint thresholds to scale, 2 scale and 4 scale
-    if (stop_scale != 0) begin
-      for (int c = 0; c < NumCheckpoints; c++) begin
-        image[22+2*c] = 8'((stop_scale << c) & 'hff);
-        image[23+2*c] = 8'((stop_scale << c) >> 8);
+    // Give every depth a metric table of its own slope
+    if (depth_metrics != 0) begin
+      for (int d = 1; d <= NumDepths; d++) begin
+        for (int m = 0; m < MetricEntries; m++) begin
+          int value;
+          value = m * (1 + (d + depth_metrics) % 5) + (d % 2);
+          put_image_bits(8 * TailByte + MetricTableW * (d - 1) + MetricEntryW * m, MetricEntryW,
+                         (value > 63) ? 63 : value);
+        end
+      end
+    end
+    // Set the pair's checkpoint thresholds to scale, 2 scale and 4 scale. Every other class
+    // stops at any nonzero metric, so a pair that reads the wrong class ends at checkpoint 1.
+    for (int c = 0; c < NumCodeClasses; c++) begin
+      for (int k = 1; k <= NumCheckpoints; k++) begin
+        if (stop_scale == 0) begin
+          put_threshold(c, k, NoStop);
+        end else begin
+          put_threshold(c, k, (c == code_class) ? (stop_scale << (k - 1)) : 0);
+        end
       end
     end
     foreach (image[i]) dec_model_image_byte(i, image[i]);
@@ -317,7 +358,7 @@ module cb_dec_tb;
     k  = dec_model_code(c.a_len, c.pbch, al);
     if (k < 0) $fatal(1, "cb_dec_tb: %s is not a valid pair", c.name);
     n = 1 << dec_model_n_log2();
-    load_image(c.image, c.stop_scale);
+    load_image(c.image, c.stop_scale, c.depth_metrics, code_class_of(dec_model_n_log2(), k));
     for (int r = 0; r < MaxRntis; r++) begin
       rnti[r] = RntiW'($urandom);
       dec_model_rnti(r, int'(rnti[r]));
@@ -393,8 +434,9 @@ module cb_dec_tb;
       $error("cb_dec_tb: %s lost a noiseless codeword", c.name);
       errors++;
     end
-    $display("cb_dec_tb: %s N %0d K %0d L %0d status %0d metric %0d, %0d cycles", c.name, n, k,
-             c.list_size, status, metric, cycles);
+    if (c.stop_scale != 0 && status == STATUS_EARLY_TERM) checkpoint_stops++;
+    $display("cb_dec_tb: %s N %0d K %0d class %0d L %0d status %0d metric %0d, %0d cycles", c.name,
+             n, k, code_class_of(dec_model_n_log2(), k), c.list_size, status, metric, cycles);
     if (c.a_len == 140 && n == 512 && c.list_size == 8 && status == STATUS_OK) begin
       if (int'(cycles) > full_cycles) full_cycles = cycles;
     end
@@ -404,18 +446,19 @@ module cb_dec_tb;
     static
     case_t
     cases[$] = '{
-        '{"dci140-l8", 140, 0, 2, 8, 2, 0, 0, "uniform4_08.bin", 0},
-        '{"dci140-l8-ib", 140, 0, 3, 8, 3, 2, 10, "ib4_06.bin", 0},
-        '{"dci40-l4", 40, 0, 1, 4, 1, 0, 0, "uniform4_05.bin", 0},
-        '{"dci12-l2", 12, 0, 0, 2, 8, 1, 10, "uniform4_03.bin", 0},
-        '{"dci60-l8-noisy", 60, 0, 2, 8, 4, 8, 20, "ib4_04.bin", 0},
-        '{"pbch-l8", 32, 1, 3, 8, 1, 2, 10, "uniform4_08.bin", 0},
-        '{"dci24-l8-3bit", 24, 0, 1, 8, 2, 3, 10, "uniform3_06.bin", 0},
-        '{"dci100-l4-noisy", 100, 0, 3, 4, 2, 10, 30, "ib4_02.bin", 0}
+        '{"dci140-l8", 140, 0, 2, 8, 2, 0, 0, "uniform4_08.bin", 0, 1},
+        '{"dci140-l8-ib", 140, 0, 3, 8, 3, 2, 10, "ib4_06.bin", 0, 0},
+        '{"dci40-l4", 40, 0, 1, 4, 1, 0, 0, "uniform4_05.bin", 0, 2},
+        '{"dci12-l2", 12, 0, 0, 2, 8, 1, 10, "uniform4_03.bin", 0, 3},
+        '{"dci60-l8-noisy", 60, 0, 2, 8, 4, 8, 20, "ib4_04.bin", 0, 0},
+        '{"pbch-l8", 32, 1, 3, 8, 1, 2, 10, "uniform4_08.bin", 0, 4},
+        '{"dci24-l8-3bit", 24, 0, 1, 8, 2, 3, 10, "uniform3_06.bin", 0, 5},
+        '{"dci100-l4-noisy", 100, 0, 3, 4, 2, 10, 30, "ib4_02.bin", 0, 1}
     };
     errors = 0;
     decodes = 0;
     full_cycles = 0;
+    checkpoint_stops = 0;
     cycle_count = 0;
     node_open = 1'b0;
     step_first = 1'b0;
@@ -451,14 +494,14 @@ module cb_dec_tb;
     // Noise-only channels that end early or fail the CRC
     for (int i = 0; i < 6; i++) begin
       case_t noise;
-      noise = '{"noise-l8", 140, 0, 2, 8, 2, 50, 50, "uniform4_08.bin", 0};
+      noise = '{"noise-l8", 140, 0, 2, 8, 2, 50, 50, "uniform4_08.bin", 0, i};
       run_case(noise, -1);
     end
 
     // Resets in mid-decode, each followed by a decode from the first cycle after it
     for (int i = 0; i < 3; i++) begin
       case_t interrupted;
-      interrupted = '{"reset-l8", 140, 0, 2, 8, 2, 2, 10, "uniform4_08.bin", 0};
+      interrupted = '{"reset-l8", 140, 0, 2, 8, 2, 2, 10, "uniform4_08.bin", 0, 1};
       run_case(interrupted, 0, 40 + 150 * i);
       interrupted.name = "after-reset";
       run_case(interrupted, 1);
@@ -467,12 +510,12 @@ module cb_dec_tb;
     // Path-metric checkpoints and an RNTI outside the list
     for (int i = 0; i < 6; i++) begin
       case_t stop;
-      stop = '{"checkpoint-l8", 140, 0, 2, 8, 2, 20, 40, "uniform4_08.bin", 40 + 40 * i};
+      stop = '{"checkpoint-l8", 140, 0, 2, 8, 2, 20, 40, "uniform4_08.bin", 40 + 40 * i, i % 3};
       run_case(stop, -1);
     end
     begin
       case_t unlisted;
-      unlisted = '{"unlisted-rnti", 64, 0, 2, 4, 1, 0, 0, "uniform4_08.bin", 0};
+      unlisted = '{"unlisted-rnti", 64, 0, 2, 4, 1, 0, 0, "uniform4_08.bin", 0, 2};
       run_case(unlisted, UnlistedRnti);
       if (status != STATUS_CRC_FAIL) begin
         $error("cb_dec_tb: a codeword masked with an unlisted RNTI passed");
@@ -500,6 +543,7 @@ module cb_dec_tb;
       random_case.weak_percent = $urandom_range(40);
       if ($urandom_range(9) == 0) random_case.flip_percent = 50;
       random_case.stop_scale = ($urandom_range(3) == 0) ? $urandom_range(20, 400) : 0;
+      random_case.depth_metrics = ($urandom_range(1) == 1) ? $urandom_range(1, 5) : 0;
       if ($urandom_range(1) == 1) begin
         random_case.image = $sformatf("ib4_%02d.bin", $urandom_range(15));
       end else begin
@@ -512,6 +556,11 @@ module cb_dec_tb;
              decodes, full_cycles);
     if (full_cycles == 0 || full_cycles > FullCycleLimit) begin
       $error("cb_dec_tb: full decode cycles %0d, limit %0d", full_cycles, FullCycleLimit);
+      errors++;
+    end
+    $display("cb_dec_tb: %0d decodes ended at a checkpoint threshold", checkpoint_stops);
+    if (checkpoint_stops == 0) begin
+      $error("cb_dec_tb: no decode ended at a checkpoint threshold");
       errors++;
     end
     for (int c = 0; c < NumClasses; c++) begin
