@@ -71,6 +71,7 @@ int g_failures = 0;
 int g_checked = 0;
 std::map<std::string, Stats> g_cycles;
 std::map<std::string, int> g_statuses;
+std::map<std::string, std::map<std::string, int>> g_class_statuses;
 std::map<std::string, int> g_coverage;
 std::map<std::string, Sent> g_sent;
 
@@ -290,6 +291,7 @@ int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int met
             metric == want.metric && set == want_set && generation == want_generation && payload_ok;
   g_checked++;
   g_statuses[kStatusNames[want.status]]++;
+  if (pair.kind.compare(0, 5, "class") == 0) g_class_statuses[pair.kind][kStatusNames[want.status]]++;
   if (pair.sent) {
     uint8_t bits[CBM_MAX_A];
     for (int j = 0; j < CBM_MAX_A; j++) bits[j] = (payload[j / 32] >> (j % 32)) & 1;
@@ -349,8 +351,31 @@ int cbm_tb_summary(int budget) {
                 stats.worst);
   }
 
-  // Full decodes at N = 512, K = 164, L = 8 against the target
+  // Pairs of the class phase must both stop at a threshold and run to the end
   int failures = 0;
+  if (!g_class_statuses.empty()) {
+    int stopped = 0;
+    int finished = 0;
+    for (const auto &entry : g_class_statuses) {
+      std::printf("cbm_tb: %s pairs:", entry.first.c_str());
+      for (const auto &count : entry.second) {
+        std::printf(" %s %d", count.first.c_str(), count.second);
+        if (count.first == kStatusNames[CBM_STATUS_EARLY_TERM]) {
+          stopped += count.second;
+        } else {
+          finished += count.second;
+        }
+      }
+      std::printf("\n");
+    }
+    if (stopped == 0 || finished == 0) {
+      std::printf("cbm_tb: the class phase has %d early stops and %d other results, it needs both\n",
+                  stopped, finished);
+      failures++;
+    }
+  }
+
+  // Full decodes at N = 512, K = 164, L = 8 against the target
   auto found = g_cycles.find("budget");
   if (found != g_cycles.end() && found->second.count > 0) {
     bool met = found->second.worst <= budget;

@@ -112,6 +112,7 @@ module cb_core_tb;
   int results = 0;
   longint cycle = 0;
   longint last_progress = 0;
+  int table_copies = 0;
 
   // 384 MHz clock
   initial begin
@@ -169,6 +170,7 @@ module cb_core_tb;
       tbl_pipe_data[MaxLatency:1]  <= tbl_pipe_data[MaxLatency-1:0];
       tbl_pipe_valid[0]            <= tbl_req && tbl_gnt;
       if (tbl_req && tbl_gnt) begin
+        if (tbl_row == '0) table_copies++;
         if (int'(tbl_bank) >= NumBanks) begin
           $error("table read of bank %0d", tbl_bank);
           failures++;
@@ -344,7 +346,7 @@ module cb_core_tb;
       failures++;
     end
     failures += cbm_tb_summary(budget);
-    $display("cb_core_tb: %0d results, %0d cycles", results, cycle);
+    $display("cb_core_tb: %0d results, %0d table copies, %0d cycles", results, table_copies, cycle);
     if (failures != 0) $fatal(1, "cb_core_tb: FAILED");
     $display("cb_core_tb: PASSED");
     $finish;

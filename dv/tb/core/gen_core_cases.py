@@ -14,7 +14,7 @@ sys.path.insert(0, str(REPO / "dv" / "model" / "cbm"))
 sys.path.insert(0, str(REPO / "tables"))
 
 import cb_frames  # noqa: E402
-import image as table_image  # noqa: E402
+import cbm_image  # noqa: E402
 from test_cbm import uniform_image  # noqa: E402
 
 SLOT_UNITS = 144
@@ -26,16 +26,37 @@ IMAGES = REPO / "tables" / "images"
 LLR_SCALE = 8.0
 ACCURACY_RNTIS = (0x4601, 0x1234, 0xFFFF, 0x0001)
 
+# One code (A, AL, PBCH) of each termination class 0 to 8, and the order in which the class
+# phase decodes them. Neighbours in the order differ in class and in whether they stop.
+CLASS_CODES = ((20, 1, False), (57, 1, False), (84, 1, False), (20, 2, False), (57, 2, False),
+               (120, 2, False), (32, 8, True), (57, 4, False), (140, 8, False))
+CLASS_ORDER = (0, 1, 2, 3, 4, 5, 6, 7, 8, 7, 6, 5, 4, 3, 2, 1, 0, 3, 8, 1, 6)
+CLASS_BANK = 19
+CLASS_SET = 9
+NO_STOP = 0xFFFF
+CLASS_ES_N0 = (2.0, 5.0)
+
 
 def random_image(rng, three_bit):
     """Arbitrary tables, so that every LUT entry and threshold can matter"""
-    table = table_image.TableSet(three_bit=three_bit)
+    table = cbm_image.Tables(three_bit=three_bit)
     table.thresholds = sorted(int(v) for v in rng.integers(0, 300, 7))
-    table.metric = [int(v) for v in rng.integers(0, 64, 8)]
-    table.termination = [0xFFFF] * 3
-    table.f = rng.integers(0, 8, (9, 8, 8))
-    table.g = rng.integers(0, 16, (9, 2, 8, 8))
-    return table_image.pack(table)
+    table.metric = rng.integers(0, 64, (cbm_image.DEPTHS, 8))
+    table.f = rng.integers(0, 8, (cbm_image.DEPTHS, 8, 8))
+    table.g = rng.integers(0, 16, (cbm_image.DEPTHS, 2, 8, 8))
+    return cbm_image.pack(table)
+
+
+def class_image(rng):
+    """Tables of their own at every depth, and thresholds that stop only the even classes"""
+    table = cbm_image.random_tables(rng)
+    for code_class in range(cbm_image.CLASSES):
+        if code_class % 2 == 0:
+            table.termination[code_class] = (code_class + 1, 2 * code_class + 4,
+                                             4 * code_class + 16)
+        else:
+            table.termination[code_class] = NO_STOP
+    return cbm_image.pack(table)
 
 
 def bank_images(rng):
@@ -174,6 +195,34 @@ def boundary_phase(rng, writer, slot, generation):
         writer.pair(index, 0, 8, False, 40, 4, 4 * index, slot, [0x1234], None, "random")
 
 
+def class_phase(rng, writer, slot, generation):
+    """Pairs of changing code class on one set, so that the table copy is reused across classes"""
+    writer.wait()
+    writer.bank(CLASS_BANK, class_image(rng))
+    set_bank = [int(v) for v in rng.integers(0, NUM_BANKS, 16)]
+    set_bank[CLASS_SET] = CLASS_BANK
+    writer.snapshot(generation, 0xFFFF, set_bank, [4095] * 15)
+    fill = []
+    pairs = []
+    for code_class in CLASS_ORDER:
+        a, level, pbch = CLASS_CODES[code_class]
+        rnti = int(rng.integers(0, 0x10000))
+        first_unit = len(fill) // 108
+        # Keep the frames decodable, so that only the thresholds decide whether a pair stops
+        payload = rng.integers(0, 2, a)
+        bits = cb_frames.encode(payload, None if pbch else rnti, level)
+        llrs = cb_frames.qpsk_awgn_llrs(bits, float(rng.uniform(*CLASS_ES_N0)), rng)
+        fill.extend(int(v) for v in cb_frames.to_int8(llrs, LLR_SCALE))
+        pairs.append((len(pairs), 0, 8, pbch, a, level, first_unit, slot,
+                      [] if pbch else rnti_list(rng, rnti), CLASS_SET, f"class{code_class}"))
+    if len(fill) // 108 > SLOT_UNITS:
+        raise SystemExit("gen_core_cases: the class phase does not fit a slot")
+    writer.slot(slot, fill)
+    for pair in pairs:
+        writer.pair(*pair)
+    writer.wait()
+
+
 def random_snapshot(rng, writer, generation, budget=False):
     if budget:
         writer.snapshot(generation, 0xFFFF, *[[0] * 16], [4095] * 15)
@@ -295,8 +344,12 @@ def main(argv=None):
         slot ^= 1
         boundary_phase(rng, writer, slot, 2)
 
+        # Code classes in turn on one set
+        slot ^= 1
+        class_phase(rng, writer, slot, 3)
+
         # Random pairs, back to back, with a new snapshot and slot per phase
-        generation = 3
+        generation = 4
         while writer.pairs < args.budget_pairs + args.pairs:
             slot ^= 1
             random_snapshot(rng, writer, generation)
