@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Table image checks"""
 
+import math
 import sys
 import tempfile
 from pathlib import Path
@@ -146,6 +147,24 @@ def test_termination_file():
           f"{refused} of {len(bad_lines)}")
 
 
+def test_fixed_point():
+    # The integer log2 against the float one, and the rounding guard
+    values = np.unique(np.concatenate([np.arange(1, 5000), (np.int64(1) << np.arange(62)) + 12345,
+                                       np.int64(3) ** np.arange(1, 39)]))
+    fixed = gen_tables.log2_fixed(values) / float(1 << gen_tables.LOG_BITS)
+    error = max(abs(f - math.log2(int(v))) for f, v in zip(fixed, values))
+    check("fixed-point log2 within 2^-20 of log2", error < 2.0 ** -20, f"error {error:.3g}")
+    try:
+        gen_tables.to_grid(3.5 + 2.0 ** -40, 0, 20, "test value")
+    except RuntimeError:
+        refused = True
+    else:
+        refused = False
+    check("a value next to a rounding edge stops the generator",
+          refused and gen_tables.to_grid(3.25, 2, 20, "test value") == 13)
+    gen_tables.margins.pop("test value", None)
+
+
 def test_committed_images():
     # Regenerate and compare byte for byte
     with tempfile.TemporaryDirectory() as scratch:
@@ -199,6 +218,20 @@ def test_design():
                 problems.append(f"{kind}_{index:02d} agreeing g falls as |b| grows")
     check("information-bottleneck sets have sane metrics and g tables", not problems,
           str(problems[:4]))
+
+    # Uniform sets repeat one table, information-bottleneck sets differ by depth
+    same, differ = True, True
+    for index in range(gen_tables.SET_COUNT):
+        for kind in ("uniform4", "uniform3"):
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            same &= all(np.array_equal(table[0], table[d]) for table in
+                        (table_set.f, table_set.g, table_set.metric) for d in range(1, 9))
+        for kind in ("ib4", "ib3"):
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            differ &= len({table_set.f[d].tobytes() + table_set.g[d].tobytes()
+                           for d in range(7)}) > 1
+    check("uniform sets repeat their tables at every depth", same)
+    check("information-bottleneck sets have tables of their own by depth", differ)
 
     # Place the six codes of the accuracy table near their float 1% points
     codes = {code.name: code for code in gen_tables.mix_codes()}
@@ -293,6 +326,7 @@ def main():
     test_round_trip(rng)
     test_crc(rng)
     test_termination_file()
+    test_fixed_point()
     test_committed_images()
     test_design()
     test_decoding(rng)
