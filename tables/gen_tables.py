@@ -119,8 +119,10 @@ def information(correct, wrong):
     total = correct + wrong
     log_total = log2_fixed(np.maximum(total, 1))
     one = np.int64(1) << LOG_BITS
-    terms = np.where(correct > 0, correct * (one + log2_fixed(np.maximum(correct, 1)) - log_total), 0)
-    terms += np.where(wrong > 0, wrong * (one + log2_fixed(np.maximum(wrong, 1)) - log_total), 0)
+    terms = np.where(correct > 0,
+                     correct * (one + log2_fixed(np.maximum(correct, 1)) - log_total), 0)
+    terms += np.where(wrong > 0,
+                      wrong * (one + log2_fixed(np.maximum(wrong, 1)) - log_total), 0)
     return terms
 
 
@@ -221,11 +223,12 @@ def llr_mean_for(mean_magnitude):
 
 @functools.lru_cache(maxsize=None)
 def value_pmf(llr_mean):
-    """P(v | x = 0) of v = -127..127 as int64 in units of 2^-30, LLR ~ N(m, 2m) times 8, saturated"""
+    """P(v | x = 0) of v = -127..127 in units of 2^-30, LLR ~ N(m, 2m) times 8, saturated"""
     with localcontext(DECIMAL):
         mean = Decimal(llr_mean.numerator) / llr_mean.denominator
         sigma = (2 * mean).sqrt()
-        cdf = [0] + [int((gaussian_cdf(((Decimal(k) + Decimal("0.5")) / SCALE - mean) / sigma) * ONE)
+        half = Decimal("0.5")
+        cdf = [0] + [int((gaussian_cdf(((k + half) / SCALE - mean) / sigma) * ONE)
                          .to_integral_value(ROUND_HALF_EVEN))
                      for k in range(-MAX_VALUE, MAX_VALUE)] + [ONE]
     return np.diff(np.asarray(cdf, dtype=np.int64))
@@ -278,12 +281,14 @@ def uniform_set(pmf, three_bit):
         for b in range(8):
             f_table[a, b] = min(max(min(a, b) - offset, 0), classes - 1)
             for agree in range(2):
-                value = (b + Fraction(1, 2)) * step + (1 if agree else -1) * (a + Fraction(1, 2)) * step
+                sign = 1 if agree else -1
+                value = (b + Fraction(1, 2)) * step + sign * (a + Fraction(1, 2)) * step
                 g_table[agree, a, b] = (8 if value < 0 else 0) | requantize(value)
 
     table_set = image.TableSet(three_bit=three_bit)
     table_set.thresholds = thresholds + [THRESHOLD_MAX] * (7 - len(thresholds))
-    metric = [round(METRIC_MAX * (min(m, classes - 1) + Fraction(1, 2)) / (classes - Fraction(1, 2)))
+    half = Fraction(1, 2)
+    metric = [round(METRIC_MAX * (min(m, classes - 1) + half) / (classes - half))
               for m in range(8)]
     table_set.metric = np.repeat(np.asarray([metric], dtype=np.int64), image.DEPTHS, axis=0)
     table_set.f = np.repeat(f_table[None], image.DEPTHS, axis=0)
@@ -381,7 +386,8 @@ def ga_phi(x):
 
 def ga_phi_inverse(y):
     grid = np.exp(np.linspace(-12.0, 9.0, 4096))
-    return np.interp(-np.log(np.maximum(y, 1e-300)), -np.log(np.maximum(ga_phi(grid), 1e-300)), grid)
+    return np.interp(-np.log(np.maximum(y, 1e-300)), -np.log(np.maximum(ga_phi(grid), 1e-300)),
+                     grid)
 
 
 def ga_sc_bler(code, snr_db):
@@ -429,7 +435,8 @@ def mix_codes():
 def mix_weights(codes, snr_db):
     """Share of each code at one SNR in units of 2^-20, highest for codes whose 1% point is near"""
     with localcontext(DECIMAL):
-        operating = [Decimal(c.operating_snr.numerator) / c.operating_snr.denominator for c in codes]
+        operating = [Decimal(code.operating_snr.numerator) / code.operating_snr.denominator
+                     for code in codes]
         squares = [((snr_db - point) / MIX_SPREAD_DB) ** 2 for point in operating]
         nearest = min(squares)
         weights = [(-(square - nearest) / 2).exp() for square in squares]
@@ -718,7 +725,7 @@ def load_termination(path=TERMINATION_FILE):
             index, code_class = int(fields[1]), int(fields[2])
             values = [int(field) for field in fields[3:]]
         except ValueError:
-            raise ValueError(f"{where}: set, class and thresholds must be decimal integers") from None
+            raise ValueError(f"{where}: set, class and thresholds must be integers") from None
         if family not in FAMILIES:
             raise ValueError(f"{where}: unknown family {family}")
         if not 0 <= index < SET_COUNT or not 0 <= code_class < image.CODE_CLASSES:
@@ -750,13 +757,14 @@ def generate(output, report=print, termination_path=TERMINATION_FILE):
             table_set, step, offset = uniform_set(pmf, three_bit)
             table_set.termination = termination[(f"uniform{bits}", index)]
             (output / f"uniform{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
-            report(f"set {index:2d} mean |v| {float(mean):6.2f}: uniform{bits} step {float(step):5.2f} "
-                   f"offset {offset} thresholds {table_set.thresholds[:count]}")
+            report(f"set {index:2d} mean |v| {float(mean):6.2f}: uniform{bits} "
+                   f"step {float(step):5.2f} offset {offset} "
+                   f"thresholds {table_set.thresholds[:count]}")
             table_set = ib_set(pmf, three_bit, codes, weights)
             table_set.termination = termination[(f"ib{bits}", index)]
             (output / f"ib{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
-            report(f"set {index:2d} mean |v| {float(mean):6.2f}: ib{bits} at {float(snr_db):6.2f} dB "
-                   f"thresholds {table_set.thresholds[:count]} "
+            report(f"set {index:2d} mean |v| {float(mean):6.2f}: ib{bits} "
+                   f"at {float(snr_db):6.2f} dB thresholds {table_set.thresholds[:count]} "
                    f"metric {[list(row[:count + 1]) for row in table_set.metric.tolist()]}")
     codes = boundary_codes()
     (output / "boundaries.txt").write_text("".join(f"{code}\n" for code in codes))

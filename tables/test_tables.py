@@ -305,7 +305,8 @@ def test_decoding(rng):
     errors = {kind: 0 for kind in KINDS}
     for _ in range(60):
         payload = rng.integers(0, 2, 40)
-        llrs = frames.to_int8(frames.qpsk_awgn_llrs(frames.encode(payload, 0x3333, 4), -1.0, rng), 8.0)
+        bits = frames.encode(payload, 0x3333, 4)
+        llrs = frames.to_int8(frames.qpsk_awgn_llrs(bits, -1.0, rng), 8.0)
         values = frames.rate_recover(llrs, params)
         index = choose_set(llrs, codes)
         for kind in KINDS:
