@@ -34,4 +34,5 @@ core/cb_path_sort.sv
 core/cb_path_ctrl.sv
 core/cb_path.sv
 core/cb_core.sv
+core/cb_core_slice.sv
 top/cb_top.sv
