@@ -1,0 +1,9 @@
+// Ports of the ASAP7 clock-gate cell
+
+module ICGx1_ASAP7_75t_R (
+    input  logic CLK,
+    input  logic ENA,
+    input  logic SE,
+    output logic GCLK
+);
+endmodule
