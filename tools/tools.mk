@@ -16,13 +16,14 @@ sim_run = $(SIM) sim $(SIM_FLAGS) $(SIM_RANDOM_INIT) -F $(1) $(4) --top $(2) --s
 SYN ?= gatesyn
 CLOCK_PORT ?= clk_i
 RESET_PORT ?= rst_ni
-CLOCK_GATE_MODULE ?= cb_clock_gate
+CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
+CLOCK_GATE_PORTS ?= rtl/macro_models/$(CLOCK_GATE_CELL).sv
 RAM_MACROS ?= fakeram_256x128 fakeram7_256x32
 RAM_MODELS ?= $(addprefix rtl/macro_models/,$(addsuffix .sv,$(RAM_MACROS)))
 
 ELAB_FLAGS ?= --rules chip --no-latches \
   --clock $(CLOCK_PORT) --reset $(RESET_PORT) \
-  --blackbox $(CLOCK_GATE_MODULE) \
+  --ours $(CLOCK_GATE_PORTS) --blackbox $(CLOCK_GATE_CELL) --empty-blackboxes \
   $(addprefix --ours ,$(RAM_MODELS)) $(addprefix --blackbox ,$(RAM_MACROS))
 
 # Lint for synthesis: top, parameter assignments, file list
