@@ -7,6 +7,8 @@ module cb_core
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    // kill requests by reorder index, none while left open
+    input  logic          [         15:0]                  kill_mask_i = '0,
     // pair input
     input  logic                                           pair_valid_i,
     output logic                                           pair_ready_o,
@@ -69,6 +71,19 @@ module cb_core
   rm_mode_e                                                         fe_rm_mode;
   logic                                                             pair_accept;
   logic                                                             swap;
+
+  // Killed pairs
+  logic                                                             fe_kill_q;
+  logic                                                             fe_retire;
+  logic                                                             dec_abort_q;
+  logic                                                             plan_drop_q;
+  logic                                                             plan_drop;
+  logic                                                             abort_valid_q;
+  logic          [               3:0]                               abort_rob_q;
+  tbl_snapshot_t                                                    abort_snap_q;
+  logic                                                             abort_lock_q;
+  logic                                                             show_abort;
+  core_result_t                                                     abort_result;
 
   // Decoding pair and result
   logic                                                             dec_busy_q;
@@ -196,13 +211,76 @@ module cb_core
         fe_busy_q <= 1'b0;
         fe_done_q <= 1'b0;
       end
+      if (fe_retire) begin
+        fe_busy_q      <= 1'b0;
+        fe_done_q      <= 1'b0;
+        prep_pending_q <= 1'b0;
+      end
     end
   end
 
   // Swap the prepared halves in once the decoder and the result slot are free.
   // A no-table pair swaps too, so that its plan leaves the idle half, but it
   // goes straight to the result slot without a decode.
-  assign swap = fe_done_q && !prep_pending_q && plan_ready && !dec_busy_q && !result_valid_q;
+  assign swap = fe_done_q && !prep_pending_q && plan_ready && !dec_busy_q && !result_valid_q
+              && !fe_kill_q && !plan_drop_q;
+
+  // Note a kill of the front-end pair, then stop its gather and table reads. It retires
+  // once the reads it was granted are back, so that none reaches the next pair.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_kill_q   <= 1'b0;
+      dec_abort_q <= 1'b0;
+      plan_drop_q <= 1'b0;
+    end else begin
+      if (fe_retire) begin
+        fe_kill_q <= 1'b0;
+      end else if (fe_busy_q && !swap && kill_mask_i[fe_pair_q.rob_idx]) begin
+        fe_kill_q <= 1'b1;
+      end
+      dec_abort_q <= dec_busy_q && !path_done && kill_mask_i[dec_q.rob_idx];
+      if (fe_retire && !prep_pending_q) begin
+        plan_drop_q <= 1'b1;
+      end else if (plan_drop_q && plan_ready) begin
+        plan_drop_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fe_retire = fe_kill_q && !rrec_busy && !quant_busy && !abort_valid_q
+                   && !(prep_pending_q && prep_ready);
+
+  // Drop a plan built for a killed pair, or withdraw its request if the plan never took it
+  assign plan_drop = (fe_retire && prep_pending_q) || (plan_drop_q && plan_ready);
+
+  // Hold the aborted result of a front-end pair beside the result register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= 1'b0;
+      abort_rob_q   <= '0;
+      abort_snap_q  <= '0;
+      abort_lock_q  <= 1'b0;
+    end else begin
+      abort_lock_q <= show_abort && !result_ready_i;
+      if (fe_retire) begin
+        abort_valid_q <= 1'b1;
+        abort_rob_q   <= fe_pair_q.rob_idx;
+        abort_snap_q  <= fe_pair_q.snap;
+      end else if (show_abort && result_ready_i) begin
+        abort_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    abort_result            = '0;
+    abort_result.status     = STATUS_ABORTED;
+    abort_result.rnti_idx   = RntiIdxNone;
+    abort_result.generation = abort_snap_q.generation;
+  end
+
+  // Keep offering whichever result was offered first until it is taken
+  assign show_abort = abort_valid_q && (abort_lock_q || !result_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,27 +335,28 @@ module cb_core
       result_q.rnti_value <= rnti_value;
       result_q.metric     <= path_metric;
       result_q.cycles     <= path_cycles;
-      result_q.set        <= dec_q.set;
+      result_q.set        <= (path_status == STATUS_ABORTED) ? '0 : dec_q.set;
       result_q.generation <= dec_q.snap.generation;
       result_q.payload    <= path_payload;
       result_rob_q        <= dec_q.rob_idx;
       result_snap_q       <= dec_q.snap;
-    end else if (result_valid_q && result_ready_i) begin
+    end else if (result_valid_q && result_ready_i && !show_abort) begin
       result_valid_q <= 1'b0;
     end
   end
 
-  assign result_valid_o   = result_valid_q;
-  assign result_rob_idx_o = result_rob_q;
-  assign result_o         = result_q;
-  assign release_valid_o  = result_valid_q && result_ready_i;
-  assign release_snap_o   = result_snap_q;
-  assign busy_o           = fe_busy_q || dec_busy_q || result_valid_q;
+  assign result_valid_o = result_valid_q || abort_valid_q;
+  assign result_rob_idx_o = show_abort ? abort_rob_q : result_rob_q;
+  assign result_o = show_abort ? abort_result : result_q;
+  assign release_valid_o = result_valid_o && result_ready_i;
+  assign release_snap_o = show_abort ? abort_snap_q : result_snap_q;
+  assign busy_o = fe_busy_q || dec_busy_q || result_valid_q || abort_valid_q || plan_drop_q;
 
   cb_rrec u_rrec (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .start_i           (fe_start_q),
+      .kill_i            (fe_kill_q),
       .slot_i            (fe_pair_q.slot),
       .first_unit_i      (fe_pair_q.first_unit),
       .al_log2_i         (fe_al_log2),
@@ -306,6 +385,7 @@ module cb_core
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (fe_start_q),
+      .kill_i       (fe_kill_q),
       .snap_i       (fe_pair_q.snap),
       .force_set_i  (fe_pair_q.force_set),
       .forced_set_i (fe_pair_q.forced_set),
@@ -348,6 +428,7 @@ module cb_core
       .prep_al_log2_i(fe_al_log2),
       .idle_ready_o  (plan_ready),
       .swap_i        (swap),
+      .drop_i        (plan_drop),
       .n_log2_o      (n_log2),
       .rm_mode_o     (rm_mode),
       .k_o           (k),
@@ -390,6 +471,7 @@ module cb_core
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (dec_start_q),
+      .abort_i      (dec_abort_q),
       .list_size_i  (dec_q.list_size),
       .rnti_count_i (dec_q.rnti_count),
       .rnti_i       (dec_q.rnti),
@@ -436,6 +518,11 @@ module cb_core
   `CB_ASSERT(PlanMatchesFrontEnd, swap && !fe_no_table_q |=> (n_log2 == $past(fe_n_log2)
                                   ) && (rm_mode == $past(fe_rm_mode)))
   `CB_ASSERT(CodeInRange, fe_start_q |-> (fe_n_log2 >= 4'd5) && (fe_n_log2 <= 4'(LogMaxN)))
+  `CB_ASSERT(RetireWhenDrained, fe_retire |-> fe_busy_q && !gather_req_o && !tbl_req_o)
+  `CB_ASSERT(OneDropPending, fe_retire && !prep_pending_q |-> !plan_drop_q)
+  `CB_ASSERT(NoSwapOfKilledPair, swap |-> !fe_kill_q)
+  `CB_ASSERT(AbortHeld, show_abort && !result_ready_i |=> show_abort)
+  `CB_ASSERT(PairNotWhileKilled, pair_accept |-> !fe_kill_q)
   `CB_ASSERT_KNOWN(PairReadyKnown, pair_ready_o)
   `CB_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `CB_ASSERT_KNOWN(SwapKnown, swap)

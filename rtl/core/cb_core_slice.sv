@@ -71,7 +71,6 @@ module cb_core_slice
   logic                core_release_valid;
   logic                core_busy;
   logic         [15:0] core_kill_mask;
-  logic                unused_kill;
 
   // Drain state machine
   always_comb begin
@@ -145,7 +144,6 @@ module cb_core_slice
   assign core_pair_valid   = pair_valid_i && (state_q == StOnline);
   assign core_result_ready = result_ready_i && outputs_on;
   assign core_kill_mask    = outputs_on ? kill_mask_i : '0;
-  assign unused_kill       = ^core_kill_mask;
 
   assign state_o           = state_q;
   assign pair_ready_o      = core_pair_ready && (state_q == StOnline);
@@ -159,6 +157,7 @@ module cb_core_slice
   cb_core u_core (
       .clk_i             (core_clk),
       .rst_ni            (rst_ni),
+      .kill_mask_i       (core_kill_mask),
       .pair_valid_i      (core_pair_valid),
       .pair_ready_o      (core_pair_ready),
       .pair_i            (pair_i),
@@ -188,13 +187,20 @@ module cb_core_slice
   );
 
   // Gating and hand-over checks
+`ifndef CB_ASSERT_OFF
+  logic any_handshake;
+  logic any_output;
+
+  assign any_handshake = (gather_req_o && gather_gnt_i) || gather_rvalid_i
+                       || (tbl_req_o && tbl_gnt_i) || tbl_rvalid_i
+                       || (result_valid_o && result_ready_i) || (pair_valid_i && pair_ready_o);
+  assign any_output = gather_req_o || gather_done_o || tbl_req_o || result_valid_o
+                    || release_valid_o || busy_o || pair_ready_o;
+`endif
+
   `CB_ASSERT(GateOnlyWhenQuiet, clock_en_q && !clock_en_d |-> quiet && !core_pair_valid)
-  `CB_ASSERT(
-      GatedCoreSeesNoHandshake,
-      !clock_en_q |-> !core_pair_valid && !gather_gnt_i && !gather_rvalid_i && !tbl_gnt_i && !tbl_rvalid_i && !core_result_ready)
-  `CB_ASSERT(
-      GatedOutputsMasked,
-      (state_q == StOffline) || (state_q == StWaking) |-> !gather_req_o && !gather_done_o && !tbl_req_o && !result_valid_o && !release_valid_o && !busy_o && !pair_ready_o)
+  `CB_ASSERT(GatedCoreSeesNoHandshake, !clock_en_q |-> !any_handshake)
+  `CB_ASSERT(GatedOutputsMasked, (state_q == StOffline) || (state_q == StWaking) |-> !any_output)
   `CB_ASSERT(PairOnlyWhenOnline,
              pair_valid_i && pair_ready_o |-> (state_q == StOnline) && clock_en_q)
   `CB_ASSERT(OnlineAfterAck,

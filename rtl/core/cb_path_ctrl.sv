@@ -17,6 +17,7 @@ module cb_path_ctrl
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  logic                                                         start_i,
+    input  logic                                                         abort_i,
     input  list_e                                                        list_size_i,
     input  logic                                                         pbch_i,
     input  logic        [           3:0]                                 n_log2_i,
@@ -575,6 +576,21 @@ module cb_path_ctrl
       take_sums_d = 1'b0;
       state_d = StDone;
     end
+
+    // End a killed decode the same way, with the aborted status and a zero metric
+    if (abort_i && state_q != StIdle && state_q != StDone) begin
+      status_d = STATUS_ABORTED;
+      metric_d = '0;
+      rnti_idx_d = RntiIdxNone;
+      read_clear_o = 1'b1;
+      fork_valid_o = 1'b0;
+      op_valid_o = 1'b0;
+      rank_valid_o = 1'b0;
+      lead_step_d = 1'b0;
+      sort_go_d = 1'b0;
+      take_sums_d = 1'b0;
+      state_d = StDone;
+    end
   end
 
   assign node_addr_o = node_idx_d[NodeIdxW-1:0];
@@ -759,6 +775,7 @@ module cb_path_ctrl
       ctrl_best_settled,
       state_q == StSelect |-> best_active_q === best_active && best_passing_q === best_passing)
   `CB_ASSERT(ctrl_done_pulse, done_o |=> !done_o && !busy_o)
+  `CB_ASSERT(ctrl_abort_ends, abort_i && busy_o && state_q != StDone |=> state_q == StDone)
   `CB_ASSERT(ctrl_nodes_present, start_i |-> num_nodes_i != '0)
 `endif
 

@@ -14,6 +14,7 @@ module cb_plan
     input  logic     [         2:0] prep_al_log2_i,
     output logic                    idle_ready_o,
     input  logic                    swap_i,
+    input  logic                    drop_i,
     output logic     [         3:0] n_log2_o,
     output rm_mode_e                rm_mode_o,
     output logic     [      KW-1:0] k_o,
@@ -140,6 +141,8 @@ module cb_plan
         if (swap_i) begin
           active_d = ready_half_q;
           state_d  = StFree;
+        end else if (drop_i) begin
+          state_d = StFree;
         end
       end
       default: state_d = StFree;
@@ -284,7 +287,7 @@ module cb_plan
   `CB_ASSERT(BuildWithinBudget, build_cycles_q < 10'd600)
 `endif
 
-  `CB_ASSERT(PrepHeld, prep_valid_i && !prep_ready_o |=> prep_valid_i)
+  `CB_ASSERT(PrepHeld, prep_valid_i && !prep_ready_o && !drop_i |=> prep_valid_i)
   `CB_ASSERT(PrepStable, prep_valid_i && !prep_ready_o |=> $stable({prep_a_len_i, prep_pbch_i,
                                                                     prep_al_log2_i}))
   `CB_ASSERT(PayloadInRange, accept |-> prep_a_len_i >= 8'(MinA) && prep_a_len_i <= 8'(MaxA))
@@ -293,6 +296,7 @@ module cb_plan
              accept |-> (EW'(prep_a_len_i) + EW'(CrcW)) <= EW'(LlrsPerUnit) << prep_al_log2_i)
   `CB_ASSERT(LevelInRange, accept |-> prep_al_log2_i <= 3'd4)
   `CB_ASSERT(SwapWhenReady, swap_i |-> idle_ready_o)
+  `CB_ASSERT(SwapOrDrop, !(swap_i && drop_i))
   `CB_ASSERT(NodesFit, tree_done |-> tree_nodes <= (NodeIdxW + 1)'(NodeDepth))
   `CB_ASSERT(ActiveStable, !swap_i |=> active_q == $past(active_q))
   `CB_ASSERT_KNOWN(PrepReadyKnown, prep_ready_o)

@@ -9,6 +9,7 @@ module cb_quant
     input  logic                                             rst_ni,
     // pair, held by the core while busy_o is high
     input  logic                                             start_i,
+    input  logic                                             kill_i,
     input  tbl_snapshot_t                                    snap_i,
     input  logic                                             force_set_i,
     input  logic          [    SetIdxW-1:0]                  forced_set_i,
@@ -127,6 +128,7 @@ module cb_quant
   logic      [      PeWidth-1:0][  IndexW-1:0] chan_data_q;
   logic                                        done_q;
   logic                                        prepare_complete;
+  logic                                        kill_drained;
 
   // Latch the pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,6 +269,12 @@ module cb_quant
         end
         default:   state_q <= StIdle;
       endcase
+
+      // Hold a killed pair until its reads are back, then drop it without a done
+      if (kill_i) begin
+        state_q <= kill_drained ? StIdle : state_q;
+        done_q  <= 1'b0;
+      end
     end
   end
 
@@ -282,6 +290,8 @@ module cb_quant
       fetch_row_q    <= '0;
       fetch_bank_q   <= '0;
       fetch_serial_q <= '0;
+    end else if (kill_i) begin
+      fetch_req_q <= 1'b0;
     end else if ((state_q == StDecide) && set_mapped && !copy_held) begin
       fetch_req_q    <= 1'b1;
       fetch_row_q    <= '0;
@@ -295,7 +305,7 @@ module cb_quant
     end
   end
 
-  assign tbl_req_o  = fetch_req_q;
+  assign tbl_req_o  = fetch_req_q && !kill_i;
   assign tbl_bank_o = fetch_bank_q;
   assign tbl_row_o  = fetch_row_q;
 
@@ -389,6 +399,8 @@ module cb_quant
       read_started_q <= 1'b0;
       read_active_q  <= 1'b0;
       read_row_q     <= '0;
+    end else if (kill_i) begin
+      read_active_q <= 1'b0;
     end else if ((state_q == StPrepare) && thresholds_ready_q && stored_i && !read_started_q) begin
       read_started_q <= 1'b1;
       read_active_q  <= 1'b1;
@@ -441,6 +453,8 @@ module cb_quant
   assign prepare_complete = fetch_done_q && quant_done_q && !tcopy_we_q && !chan_we_q
                             && (outstanding_q == '0);
 
+  assign kill_drained = (outstanding_q == '0) && !read_active_q && !rd_valid_i;
+
   // Count the thresholds that the magnitude reaches
   function automatic logic [IndexW-1:0] quantize(
       input logic [RecW-1:0] value, input logic three_bit,
@@ -461,10 +475,12 @@ module cb_quant
   `CB_ASSERT(StartWhenIdle, start_i |-> !busy_o)
   `CB_ASSERT(SwapWhenIdle, swap_i |-> (state_q == StIdle))
   `CB_ASSERT(SnapshotHeld, (state_q != StIdle) && !start_i |-> $stable(snap_i))
-  `CB_ASSERT(RequestHeld, tbl_req_o && !tbl_gnt_i |=> tbl_req_o && $stable(tbl_row_o) && $stable
-                          (tbl_bank_o))
+  `CB_ASSERT(RequestHeld, tbl_req_o && !tbl_gnt_i |=> kill_i || (tbl_req_o && $stable(tbl_row_o)
+                          && $stable(tbl_bank_o)))
   `CB_ASSERT(ResponseExpected, tbl_rvalid_i |-> (outstanding_q != '0) || (tbl_req_o && tbl_gnt_i))
   `CB_ASSERT(ReadReturnExpected, rd_valid_i |-> (state_q == StPrepare))
+  `CB_ASSERT(KillStopsRequests, kill_i |-> !tbl_req_o)
+  `CB_ASSERT(NoDoneAfterKill, kill_i |=> !done_o)
   `CB_ASSERT(BeatsOnlyWhileSumming, beat_valid_i |-> (state_q == StSum) || start_i)
   `CB_ASSERT(ChannelRowInRange, chan_we_o |-> (chan_row_o <= last_row))
   `CB_ASSERT_KNOWN(RequestKnown, tbl_req_o)

@@ -9,6 +9,7 @@ module cb_rrec
     input  logic                                 rst_ni,
     // pair start
     input  logic                                 start_i,
+    input  logic                                 kill_i,
     input  logic                                 slot_i,
     input  logic     [      UnitW-1:0]           first_unit_i,
     input  logic     [            2:0]           al_log2_i,
@@ -48,6 +49,7 @@ module cb_rrec
   localparam int unsigned ReadRows = (MaxN / PeWidth) * 2 - 1;
   localparam int unsigned SubBlocks = 32;
   localparam logic signed [RecW-1:0] ShortenedValue = RecW'(511);
+  localparam int unsigned OwedW = 3;
 
   typedef logic [PeWidth-1:0][PosW-1:0] source_row_t;
   typedef source_row_t [ReadRows-1:0] source_table_t;
@@ -99,6 +101,11 @@ module cb_rrec
   logic                                              resp_last;
   logic     [      LaneW:0]                          resp_count;
   logic     [     PosW-1:0]                          start_pos;
+  logic                                              resp_take;
+  logic     [    OwedW-1:0]                          owed_q;
+  logic                                              gather_open_q;
+  logic                                              kill_done_q;
+  logic                                              kill_drained;
 
   // Accumulate stage
   logic                                              acc_valid_q;
@@ -171,6 +178,8 @@ module cb_rrec
       req_active_q <= 1'b1;
       req_unit_q   <= '0;
       req_beat_q   <= '0;
+    end else if (kill_i) begin
+      req_active_q <= 1'b0;
     end else if (gather_req_o && gather_gnt_i) begin
       if (req_beat_q == 3'(LastBeat)) begin
         req_beat_q <= '0;
@@ -184,7 +193,7 @@ module cb_rrec
     end
   end
 
-  assign gather_req_o = req_active_q;
+  assign gather_req_o = req_active_q && !kill_i;
   assign gather_slot_o = slot_q;
   assign gather_unit_o = first_unit_q + UnitW'(req_unit_q);
   assign gather_beat_o = req_beat_q;
@@ -204,7 +213,9 @@ module cb_rrec
       resp_unit_q   <= '0;
       resp_beat_q   <= '0;
       resp_pos_q    <= start_pos;
-    end else if (gather_rvalid_i) begin
+    end else if (kill_drained) begin
+      resp_active_q <= 1'b0;
+    end else if (resp_take) begin
       resp_pos_q <= (resp_pos_q + PosW'(resp_count)) & PosW'((1 << n_log2_q) - 1);
       if (resp_beat_q == 3'(LastBeat)) begin
         resp_beat_q <= '0;
@@ -214,6 +225,36 @@ module cb_rrec
       end
       if (resp_last) begin
         resp_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Drop the responses of a killed pair, counting the reads still owed
+  assign resp_take = gather_rvalid_i && !kill_i;
+  assign kill_drained = kill_i && resp_active_q && (owed_q == OwedW'(gather_rvalid_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OwedW'(gather_req_o && gather_gnt_i) - OwedW'(gather_rvalid_i);
+    end
+  end
+
+  // Close the gather once, by its last beat or by the kill
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_open_q <= 1'b0;
+      kill_done_q   <= 1'b0;
+    end else begin
+      kill_done_q <= 1'b0;
+      if (start_i) begin
+        gather_open_q <= 1'b1;
+      end else if (resp_take && resp_last) begin
+        gather_open_q <= 1'b0;
+      end else if (kill_i && gather_open_q && (owed_q == OwedW'(gather_rvalid_i))) begin
+        gather_open_q <= 1'b0;
+        kill_done_q   <= 1'b1;
       end
     end
   end
@@ -242,10 +283,10 @@ module cb_rrec
       acc_row_q    <= '0;
       acc_offset_q <= '0;
     end else begin
-      acc_valid_q <= gather_rvalid_i;
-      acc_last_q  <= gather_rvalid_i && resp_last;
-      acc_we_q    <= gather_rvalid_i ? lane_we : '0;
-      if (gather_rvalid_i) begin
+      acc_valid_q <= resp_take;
+      acc_last_q  <= resp_take && resp_last;
+      acc_we_q    <= resp_take ? lane_we : '0;
+      if (resp_take) begin
         acc_row_q    <= lane_row;
         acc_offset_q <= lane_offset;
       end
@@ -253,7 +294,7 @@ module cb_rrec
   end
 
   always_ff @(posedge clk_i) begin
-    if (gather_rvalid_i) begin
+    if (resp_take) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         acc_llr_q[lane] <= ((LaneW + 1)'(lane) < resp_count) ? gather_rdata_i[8*lane+:8] : 8'd0;
       end
@@ -262,7 +303,7 @@ module cb_rrec
 
   assign beat_valid_o       = acc_valid_q;
   assign beat_llr_o         = acc_llr_q;
-  assign gather_done_o      = acc_valid_q && acc_last_q;
+  assign gather_done_o      = (acc_valid_q && acc_last_q) || kill_done_q;
   assign gather_done_slot_o = slot_q;
 
   // Read the old values and rotate the LLRs into their lanes. Two beats in a
@@ -327,7 +368,7 @@ module cb_rrec
     end
   end
 
-  assign busy_o   = req_active_q || resp_active_q || acc_valid_q || wr_valid_q;
+  assign busy_o   = req_active_q || resp_active_q || acc_valid_q || wr_valid_q || kill_done_q;
   assign stored_o = stored_q;
 
   // Resolve positions that no LLR reached. They are punctured (0) or
@@ -401,8 +442,8 @@ module cb_rrec
   `CB_ASSERT(StartWhenIdle, start_i |-> !busy_o)
   `CB_ASSERT(ReadWhenStored, rd_valid_i |-> stored_q && !start_i)
   `CB_ASSERT(ReadRowInRange, rd_valid_i |-> (32'(rd_row_i) << MinLog2N) < (32'd1 << n_log2_q))
-  `CB_ASSERT(RequestHeld, gather_req_o && !gather_gnt_i |=> gather_req_o && $stable(gather_unit_o)
-                          && $stable(gather_beat_o))
+  `CB_ASSERT(RequestHeld, gather_req_o && !gather_gnt_i |=> kill_i || (gather_req_o && $stable
+                          (gather_unit_o) && $stable(gather_beat_o)))
   `CB_ASSERT(ResponseExpected, gather_rvalid_i |-> resp_active_q && !start_i)
   `CB_ASSERT(
       PunctureFitsN,
@@ -411,6 +452,11 @@ module cb_rrec
                                  wr_we_q, wr_row_q, acc_we_q, acc_row_q))
   `CB_ASSERT(RepetitionFitsValue, start_i |-> (LlrsPerUnit << al_log2_i) <= (32'd4 << n_log2_i))
   `CB_ASSERT(NoMostNegative, gather_rvalid_i |-> !has_most_negative(gather_rdata_i))
+  `CB_ASSERT(OwedNoWrap, !(gather_req_o && gather_gnt_i) || (owed_q != '1))
+  `CB_ASSERT(ResponseOwed, gather_rvalid_i |-> (owed_q != '0))
+  `CB_ASSERT(GatherClosedOnce,
+             gather_done_o |-> !gather_open_q && !(acc_valid_q && acc_last_q && kill_done_q))
+  `CB_ASSERT(KillStopsRequests, kill_i |-> !gather_req_o)
   `CB_ASSERT_KNOWN(RequestKnown, gather_req_o)
 
 endmodule

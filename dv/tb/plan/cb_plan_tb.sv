@@ -65,6 +65,7 @@ module cb_plan_tb;
       .prep_al_log2_i(prep_al_log2),
       .idle_ready_o  (idle_ready),
       .swap_i        (swap),
+      .drop_i        (1'b0),
       .n_log2_o      (n_log2),
       .rm_mode_o     (rm_mode),
       .k_o           (k),
