@@ -9,6 +9,15 @@ module cb_core_tb;
   localparam int unsigned MaxLatency = 3;
   localparam int unsigned PairFields = 64;
   localparam int unsigned StallLimit = 200000;
+  localparam int unsigned KillLimit = 32;
+  localparam int unsigned RobEntries = 16;
+
+  typedef enum int {
+    KILL_NONE,
+    KILL_DELAY,
+    KILL_AT_DONE,
+    KILL_AT_OFFER
+  } kill_mode_e;
 
   typedef enum int {
     CMD_BANK = 0,
@@ -63,10 +72,17 @@ module cb_core_tb;
   logic                                 release_valid;
   tbl_snapshot_t                        release_snap;
   logic                                 busy;
+  logic [15:0]                          kill_mask;
+  logic                                 online;
+  logic [1:0]                           core_state;
 
-  cb_core dut (
+`ifdef CB_TB_SLICE
+  cb_core_slice dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .online_i          (online),
+      .state_o           (core_state),
+      .kill_mask_i       (kill_mask),
       .pair_valid_i      (pair_valid),
       .pair_ready_o      (pair_ready),
       .pair_i            (pair),
@@ -94,6 +110,41 @@ module cb_core_tb;
       .release_snap_o    (release_snap),
       .busy_o            (busy)
   );
+`define CORE dut.u_core
+`else
+  cb_core dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .kill_mask_i       (kill_mask),
+      .pair_valid_i      (pair_valid),
+      .pair_ready_o      (pair_ready),
+      .pair_i            (pair),
+      .gather_req_o      (gather_req),
+      .gather_gnt_i      (gather_gnt),
+      .gather_slot_o     (gather_slot),
+      .gather_unit_o     (gather_unit),
+      .gather_beat_o     (gather_beat),
+      .gather_rvalid_i   (gather_rvalid),
+      .gather_rdata_i    (gather_rdata),
+      .gather_done_o     (gather_done),
+      .gather_done_slot_o(gather_done_slot),
+      .tbl_req_o         (tbl_req),
+      .tbl_gnt_i         (tbl_gnt),
+      .tbl_bank_o        (tbl_bank),
+      .tbl_row_o         (tbl_row),
+      .tbl_rvalid_i      (tbl_rvalid),
+      .tbl_rdata_i       (tbl_rdata),
+      .bank_serial_i     (bank_serial),
+      .result_valid_o    (result_valid),
+      .result_ready_i    (result_ready),
+      .result_rob_idx_o  (result_rob_idx),
+      .result_o          (result),
+      .release_valid_o   (release_valid),
+      .release_snap_o    (release_snap),
+      .busy_o            (busy)
+  );
+`define CORE dut
+`endif
 
   // Settings from plusargs
   string cases_path;
@@ -102,6 +153,8 @@ module cb_core_tb;
   int grant_percent = 70;
   int ready_percent = 80;
   int budget = 1500;
+  int kill_percent = 0;
+  int lost = 0;
 
   // Scoreboard state
   int inflight[$];
@@ -112,6 +165,23 @@ module cb_core_tb;
   int results = 0;
   longint cycle = 0;
   longint last_progress = 0;
+
+  // Kill bookkeeping, by pair number
+  int rob_owner[RobEntries];
+  kill_mode_e kill_mode[int];
+  longint kill_due[int];
+  longint kill_cycle[int];
+  longint start_cycle[int];
+  longint loaded_cycle[int];
+  longint offer_cycle[int];
+  bit stray[RobEntries];
+  int gather_owner = -1;
+  int last_offered = -1;
+  int killed = 0;
+  int front_aborts = 0;
+  int decoder_aborts = 0;
+  int late_kills = 0;
+  longint worst_kill_latency = 0;
 
   // 384 MHz clock
   initial begin
@@ -184,53 +254,314 @@ module cb_core_tb;
 
   // Check results, releases and gather completions
   always @(posedge clk) begin
+    // Note when each pair starts decoding, reaches the result register and is first offered
+    if (rst_n && `CORE.dec_start_q && rob_owner[`CORE.dec_q.rob_idx] >= 0) begin
+      start_cycle[rob_owner[`CORE.dec_q.rob_idx]] = cycle;
+    end
+    if (rst_n && `CORE.result_valid_q && rob_owner[`CORE.result_rob_q] >= 0 &&
+        !loaded_cycle.exists(rob_owner[`CORE.result_rob_q])) begin
+      loaded_cycle[rob_owner[`CORE.result_rob_q]] = cycle;
+    end
+    if (rst_n && result_valid && rob_owner[result_rob_idx] >= 0 &&
+        !offer_cycle.exists(rob_owner[result_rob_idx])) begin
+      offer_cycle[rob_owner[result_rob_idx]] = cycle;
+    end
+
     if (rst_n && result_valid && result_ready) begin
       int number;
       int payload[5];
       logic [159:0] padded;
-      if (inflight.size() == 0) begin
-        $error("result with no pair in the core");
+      int found[$];
+      found = inflight.find_first_index(n) with (4'(n) == result_rob_idx);
+      if (found.size() == 0) begin
+        $error("result for reorder index %0d with no such pair in the core", result_rob_idx);
         failures++;
       end else begin
-        number = inflight.pop_front();
-        if (result_rob_idx != 4'(number)) begin
-          $error("pair %0d: reorder index %0d, expected %0d", number, result_rob_idx, 4'(number));
-          failures++;
-        end
+        number = inflight[found[0]];
+        inflight.delete(found[0]);
+        rob_owner[result_rob_idx] = -1;
         padded = {20'b0, result.payload};
         for (int w = 0; w < 5; w++) payload[w] = padded[32*w+:32];
-        failures += cbm_tb_check(number, int'(result.status), int'(result.rnti_idx),
-                                 int'(result.rnti_value), int'(result.metric), int'(result.set),
-                                 int'(result.generation), int'(result.cycles), payload);
+        if (result.status == STATUS_ABORTED) begin
+          failures += check_aborted(number, padded);
+        end else begin
+          if (kill_cycle.exists(number) && loaded_cycle[number] > kill_cycle[number] + 2) begin
+            $error("pair %0d: killed in cycle %0d but finished normally in cycle %0d", number,
+                   kill_cycle[number], loaded_cycle[number]);
+            failures++;
+          end
+          if (kill_cycle.exists(number)) late_kills++;
+          failures += cbm_tb_check(number, int'(result.status), int'(result.rnti_idx),
+                                   int'(result.rnti_value), int'(result.metric),
+                                   int'(result.set), int'(result.generation),
+                                   int'(result.cycles), payload);
+        end
         results++;
         last_progress <= cycle;
-      end
-    end
 
-    if (rst_n && release_valid) begin
-      if (released.size() == 0) begin
-        $error("snapshot release with no pair in the core");
-        failures++;
-      end else begin
-        int number;
-        number = released.pop_front();
-        if (release_snap != snapshots[number]) begin
+        // Release the snapshot with the result, exactly once
+        if (!release_valid) begin
+          $error("pair %0d: result without its snapshot release", number);
+          failures++;
+        end else if (release_snap != snapshots[number]) begin
           $error("pair %0d: released snapshot differs from the dispatched one", number);
           failures++;
         end
+        found = released.find_first_index(n) with (n == number);
+        if (found.size() != 0) released.delete(found[0]);
         snapshots.delete(number);
       end
+    end else if (rst_n && release_valid) begin
+      $error("snapshot release without a result hand-over");
+      failures++;
     end
 
+    // Close each gather once, for the pair in the front end
     if (rst_n && gather_done) begin
-      if (pending_gathers[gather_done_slot] == 0) begin
+      if (gather_owner < 0) begin
         $error("gather done on slot %0d with no pair gathering", gather_done_slot);
+        failures++;
+      end else if (pending_gathers[gather_done_slot] == 0) begin
+        $error("gather done on slot %0d, but pair %0d gathers from the other slot",
+               gather_done_slot, gather_owner);
         failures++;
       end else begin
         pending_gathers[gather_done_slot]--;
+        gather_owner = -1;
+      end
+    end
+
+  end
+
+  // An aborted result carries only the generation, and comes soon after the kill
+  function automatic int check_aborted(input int number, input logic [159:0] payload);
+    int errors = 0;
+    longint latency;
+    if (!kill_cycle.exists(number)) begin
+      $error("pair %0d: aborted without a kill", number);
+      return 1;
+    end
+    if (result.rnti_idx != RntiIdxNone || result.rnti_value != '0 || result.metric != '0 ||
+        result.set != '0 || payload != '0) begin
+      $error("pair %0d: aborted result with rnti %0h value %0h metric %0d set %0d payload %0s",
+             number, result.rnti_idx, result.rnti_value, result.metric, result.set,
+             payload == '0 ? "zero" : "nonzero");
+      errors++;
+    end
+    if (result.generation != snapshots[number].generation) begin
+      $error("pair %0d: aborted with generation %0d, snapshot has %0d", number,
+             result.generation, snapshots[number].generation);
+      errors++;
+    end
+    if (!start_cycle.exists(number)) begin
+      front_aborts++;
+      if (result.cycles != '0) begin
+        $error("pair %0d: aborted before decoding with %0d cycles", number, result.cycles);
+        errors++;
+      end
+    end else begin
+      decoder_aborts++;
+      if (longint'(result.cycles) > cycle - start_cycle[number]) begin
+        $error("pair %0d: aborted with %0d cycles, %0d since its decode started", number,
+               result.cycles, cycle - start_cycle[number]);
+        errors++;
+      end
+    end
+    latency = offer_cycle[number] - kill_cycle[number];
+    if (latency > worst_kill_latency) worst_kill_latency = latency;
+    if (latency > KillLimit) begin
+      $error("pair %0d: aborted result offered %0d cycles after the kill", number, latency);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // Raise kill bits as scheduled and drop them once the pair has its result. Stray bits go
+  // to reorder indices that the core does not hold, as other cores' kills would.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < RobEntries; r++) begin
+        int number;
+        number = rob_owner[r];
+        if (number < 0) begin
+          if (kill_mask[r] && !stray[r]) kill_mask[r] = 1'b0;
+          continue;
+        end
+        if (kill_mask[r] || !kill_mode.exists(number)) continue;
+        if ((kill_mode[number] == KILL_DELAY && cycle >= kill_due[number]) ||
+            (kill_mode[number] == KILL_AT_DONE && `CORE.path_done && `CORE.dec_q.rob_idx == 4'(r)) ||
+            (kill_mode[number] == KILL_AT_OFFER && result_valid && result_rob_idx == 4'(r))) begin
+          kill_mask[r] = 1'b1;
+          kill_cycle[number] = cycle;
+          killed++;
+        end
+      end
+      if (kill_percent > 0 && $urandom_range(99) < 5) begin
+        int r;
+        r = $urandom_range(RobEntries - 1);
+        if (rob_owner[r] < 0 && ((r - last_offered) & (RobEntries - 1)) > 4) begin
+          stray[r] = !stray[r];
+          kill_mask[r] = stray[r];
+        end
       end
     end
   end
+
+  // Forget the pairs that a reset took, which report nothing
+  task automatic clear_core_state();
+    lost += inflight.size();
+    inflight.delete();
+    released.delete();
+    snapshots.delete();
+    pending_gathers[0] = 0;
+    pending_gathers[1] = 0;
+    gather_owner = -1;
+    for (int r = 0; r < RobEntries; r++) begin
+      rob_owner[r] = -1;
+      stray[r] = 1'b0;
+    end
+    kill_mask = '0;
+  endtask
+
+`ifdef CB_TB_SLICE
+  // Drive the online bit in phases, and toggle it every cycle around each drain
+  typedef enum int {
+    ONLINE_STEADY,
+    OFFLINE_STEADY,
+    TOGGLE,
+    RANDOM
+  } online_mode_e;
+
+  online_mode_e online_mode = ONLINE_STEADY;
+  int phase_left = 200;
+  int resets_left = 0;
+  logic [1:0] last_state = 2'd0;
+  logic last_online = 1'b1;
+  longint edge_cycle = -100;
+  int gatings = 0;
+  int wakes = 0;
+  int back_online = 0;
+  int cleared_while_waking = 0;
+  int offers_while_gated = 0;
+  int toggles_at_gate = 0;
+  int drain_resets = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (phase_left == 0) begin
+        phase_left = $urandom_range(60, 5);
+        case ($urandom_range(3))
+          0: begin
+            online_mode = ONLINE_STEADY;
+            phase_left  = $urandom_range(3000, 50);
+          end
+          1: begin
+            online_mode = OFFLINE_STEADY;
+            phase_left  = $urandom_range(1500, 5);
+          end
+          2: online_mode = TOGGLE;
+          default: online_mode = RANDOM;
+        endcase
+      end
+      if (core_state == 2'd1 && !`CORE.busy_o && online_mode != TOGGLE &&
+          $urandom_range(99) < 30) begin
+        online_mode = TOGGLE;
+        phase_left  = 16;
+        online      = 1'($urandom_range(1));
+      end
+      phase_left--;
+      case (online_mode)
+        ONLINE_STEADY:  online = 1'b1;
+        OFFLINE_STEADY: online = 1'b0;
+        TOGGLE:         online = !online;
+        default:        online = 1'($urandom_range(1));
+      endcase
+
+      // Reset the slice now and then while it drains or sleeps
+      if (resets_left > 0 && ((core_state == 2'd1 && `CORE.busy_o) || core_state == 2'd2)) begin
+        if ($urandom_range(999) < 2) begin
+          resets_left--;
+          drain_resets++;
+          $display("cb_core_tb: reset in state %0d at cycle %0d", core_state, cycle);
+          rst_n = 1'b0;
+          repeat (3) @(negedge clk);
+          clear_core_state();
+          rst_n = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check the drain states against the interface rules
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic legal;
+      unique case (last_state)
+        2'd0: legal = core_state inside {2'd0, 2'd1};
+        2'd1: legal = core_state inside {2'd0, 2'd1, 2'd2};
+        2'd2: legal = core_state inside {2'd2, 2'd3};
+        default: legal = core_state inside {2'd3, 2'd0};
+      endcase
+      if (!legal) begin
+        $error("core state went from %0d to %0d", last_state, core_state);
+        failures++;
+      end
+      if (core_state == 2'd2 && last_state == 2'd1 && last_online) begin
+        $error("core stopped while its online bit was set");
+        failures++;
+      end
+      if (pair_valid && pair_ready && core_state != 2'd0) begin
+        $error("pair taken in core state %0d", core_state);
+        failures++;
+      end
+      if (core_state inside {2'd2, 2'd3} && (gather_req || tbl_req || result_valid ||
+          release_valid || gather_done || busy || pair_ready)) begin
+        $error("output of a stopped core is not masked in state %0d", core_state);
+        failures++;
+      end
+      if (core_state inside {2'd2, 2'd3} && pair_valid) offers_while_gated++;
+      if (core_state == 2'd2 && last_state == 2'd1) gatings++;
+      if (core_state == 2'd0 && last_state == 2'd3) wakes++;
+      if (core_state == 2'd0 && last_state == 2'd1) back_online++;
+      if (core_state == 2'd3 && !online) cleared_while_waking++;
+      if (core_state != last_state && (last_state == 2'd2 || core_state == 2'd2)) begin
+        edge_cycle = cycle;
+      end
+      if (online != last_online && cycle - edge_cycle <= 2) toggles_at_gate++;
+      last_state  <= core_state;
+      last_online <= online;
+    end else begin
+      last_state  <= 2'd0;
+      last_online <= 1'b1;
+    end
+  end
+
+  // The gated clock must not tick while the core is offline
+  always @(posedge dut.core_clk) begin
+    if (rst_n && core_state == 2'd2) begin
+      $error("core clock ticked while offline");
+      failures++;
+    end
+  end
+`endif
+
+  // Choose whether and when a newly dispatched pair is killed
+  function automatic void plan_kill(input int number);
+    int choice;
+    if ($urandom_range(99) >= kill_percent) return;
+    choice = $urandom_range(99);
+    if (choice < 35) begin
+      kill_mode[number] = KILL_DELAY;
+      kill_due[number] = cycle + $urandom_range(80);
+    end else if (choice < 70) begin
+      kill_mode[number] = KILL_DELAY;
+      kill_due[number] = cycle + $urandom_range(1500);
+    end else if (choice < 85) begin
+      kill_mode[number] = KILL_AT_DONE;
+    end else begin
+      kill_mode[number] = KILL_AT_OFFER;
+    end
+  endfunction
 
   // Fill a pair descriptor from the sequence
   function automatic pair_desc_t make_pair(input int fields[PairFields], output int number);
@@ -280,16 +611,25 @@ module cb_core_tb;
     void'($value$plusargs("grant_percent=%d", grant_percent));
     void'($value$plusargs("ready_percent=%d", ready_percent));
     void'($value$plusargs("budget=%d", budget));
+    void'($value$plusargs("kill_percent=%d", kill_percent));
     if (gather_latency < 1 || gather_latency > MaxLatency || table_latency < 1 ||
         table_latency > MaxLatency)
       $fatal(1, "read latencies must be 1 to %0d", MaxLatency);
     $display("cb_core_tb: gather latency %0d, table latency %0d, grant %0d%%, ready %0d%%",
              gather_latency, table_latency, grant_percent, ready_percent);
+    if (kill_percent > 0) $display("cb_core_tb: killing %0d%% of the pairs", kill_percent);
+    for (int r = 0; r < RobEntries; r++) rob_owner[r] = -1;
+`ifdef CB_TB_SLICE
+    void'($value$plusargs("resets=%d", resets_left));
+    $display("cb_core_tb: core slice with drains and up to %0d resets", resets_left);
+`endif
 
     commands = cbm_tb_open(cases_path);
     if (commands <= 0) $fatal(1, "no commands in %s", cases_path);
 
     pair_valid = 1'b0;
+    online = 1'b1;
+    kill_mask = '0;
     pair = '0;
     bank_serial = '0;
     pending_gathers[0] = 0;
@@ -318,8 +658,20 @@ module cb_core_tb;
           cbm_tb_pair(index, fields);
           @(negedge clk);
           pair = make_pair(fields, number);
+          if (stray[pair.rob_idx]) begin
+            stray[pair.rob_idx] = 1'b0;
+            kill_mask[pair.rob_idx] = 1'b0;
+          end
+          last_offered = int'(pair.rob_idx);
           pair_valid = 1'b1;
           do @(posedge clk); while (!pair_ready);
+          if (gather_owner >= 0) begin
+            $error("pair %0d taken before the gather of pair %0d closed", number, gather_owner);
+            failures++;
+          end
+          gather_owner = number;
+          rob_owner[pair.rob_idx] = number;
+          plan_kill(number);
           inflight.push_back(number);
           released.push_back(number);
           snapshots[number] = pair.snap;
@@ -344,6 +696,25 @@ module cb_core_tb;
       failures++;
     end
     failures += cbm_tb_summary(budget);
+    if (kill_percent > 0) begin
+      $display("cb_core_tb: %0d kills, %0d aborted in the front end, %0d in the decoder, %0d finished first, worst %0d cycles from kill to result",
+               killed, front_aborts, decoder_aborts, late_kills, worst_kill_latency);
+      if (front_aborts == 0 || decoder_aborts == 0 || late_kills == 0) begin
+        $error("the kills reached too few cases");
+        failures++;
+      end
+    end
+`ifdef CB_TB_SLICE
+    $display("cb_core_tb: %0d gatings, %0d wakes, %0d drains ended online, %0d waking cycles with the bit clear",
+             gatings, wakes, back_online, cleared_while_waking);
+    $display("cb_core_tb: %0d cycles with a pair offered while stopped, %0d bit changes next to a gating edge, %0d resets, %0d pairs lost to them",
+             offers_while_gated, toggles_at_gate, drain_resets, lost);
+    if (gatings == 0 || wakes == 0 || back_online == 0 || cleared_while_waking == 0 ||
+        offers_while_gated == 0 || toggles_at_gate == 0 || drain_resets == 0) begin
+      $error("the online changes reached too few cases");
+      failures++;
+    end
+`endif
     $display("cb_core_tb: %0d results, %0d cycles", results, cycle);
     if (failures != 0) $fatal(1, "cb_core_tb: FAILED");
     $display("cb_core_tb: PASSED");

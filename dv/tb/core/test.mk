@@ -19,12 +19,28 @@ $(CORE_BUILD)/cases_%.txt: $(CORE_TB)/gen_core_cases.py $(CBM_DIR)/test_cbm.py d
 core_sim = $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(1),$(CORE_DPI) $(CORE_DPI_FLAGS) \
   +cases=$(call core_cases,$(1),$(2)) +budget=$(CORE_BUDGET) $(3))
 
-.PHONY: core-test core-saved core-long core-verilator
+.PHONY: core-test core-saved core-long core-verilator core-kill core-slice
 
 # A few hundred pairs, under two minutes
 core-test: $(call core_cases,$(SEED),$(CORE_PAIRS))
 	@echo "test: cb_core against the model, seed $(SEED), $(CORE_PAIRS) pairs"
 	$(call core_sim,$(SEED),$(CORE_PAIRS),)
+
+# The same pairs with a third of them killed at random points
+CORE_KILL_PERCENT ?= 35
+
+core-kill: $(call core_cases,$(SEED),$(CORE_PAIRS))
+	@echo "test: cb_core with kills, seed $(SEED), $(CORE_PAIRS) pairs, $(CORE_KILL_PERCENT)% killed"
+	$(call core_sim,$(SEED),$(CORE_PAIRS),+kill_percent=$(CORE_KILL_PERCENT))
+
+# The core slice with its online bit driven in phases, some kills and a few resets
+CORE_SLICE_RESETS ?= 4
+
+core-slice: $(call core_cases,$(SEED),$(CORE_PAIRS))
+	@echo "test: cb_core_slice drain and wake, seed $(SEED), $(CORE_PAIRS) pairs"
+	$(call sim_run,$(CORE_TB)/cb_core_slice_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	  +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) +budget=$(CORE_BUDGET) \
+	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS))
 
 # Pair sequences kept from earlier failures
 CORE_SAVED := $(wildcard dv/tests/cases/core_*.txt)
@@ -131,4 +147,4 @@ core-agree-smoke:
 	@echo "test: cb_core against the model at the accuracy points, $(CORE_AGREE_SMOKE_FRAMES) frames each"
 	@$(call core_agree_run,$(CORE_AGREE_SMOKE_FRAMES),smoke)
 
-TESTS += core-test core-saved core-agree-smoke
+TESTS += core-test core-kill core-slice core-saved core-agree-smoke

@@ -1,0 +1,3 @@
++define+CB_TB_SLICE
+-F ../../../rtl/cb_sim.f
+cb_core_tb.sv
