@@ -44,10 +44,15 @@ Unit tree
      - ring indices, record bursts on the AXI4 write channels, job-done and threshold events
      - eight 256-bit records in registers
      - 1
+   * - ``cb_core_slice``
+     - ``core/cb_core_slice.sv``
+     - drain states, clock gate, wake acknowledgement, output masks
+     - none
+     - ``NUM_CORES``
    * - ``cb_core``
      - ``core/cb_core.sv``
-     - pair hand-over, front-end and decoder sequencing, result register
-     - one pair descriptor, one result
+     - pair hand-over, front-end and decoder sequencing, kills, result register
+     - one pair descriptor, one result, one aborted result
      - ``NUM_CORES``
    * - ``cb_rrec``
      - ``front/cb_rrec.sv``
@@ -156,6 +161,18 @@ Decoder core
 
 A core holds one pair in its front end and one in its decoder. The front end, the plan, the channel memory and the table copy have an active half, read by the decoder, and an idle half, written for the next pair. The ``swap`` pulse exchanges them. A no-table pair swaps as well, so that its plan leaves the idle half, but it goes straight to the result register. The result register is released by the reorder buffer in the cycle it is valid, and the same handshake returns the pair's snapshot to the reference counts.
 
+Kill
+   ``kill_mask_i`` holds one bit per reorder index, and the core compares it with the reorder index of its front-end pair and of its decoder pair. Both compares are registered, so a kill takes effect one cycle after its bit rises. A pair whose result is already in the result register keeps it, and so does a decode that finishes in the cycle the registered kill arrives.
+
+   A killed decoder pair ends through ``abort_i`` of the sequencer, which leaves the walk the same way an early stop does (``StDone``, payload cleared, operations, forks and sorts dropped) but reports status aborted with metric 0. The result then takes the normal path, with set 0 and the cycle count reached so far.
+
+   A killed front-end pair stops its gather and table requests at once. ``cb_rrec`` counts the gather reads it was granted, drops their responses as they arrive and, if the gather was still open, signals ``gather_done_o`` once the last of them is back. ``cb_quant`` waits for its table reads and row reads in the same way and returns to ``StIdle`` without a done. The pair then retires into a second result register beside the first, which carries the aborted status, the reorder index and the generation, so that a long decode of the other pair never holds it back. Whichever register is offered first stays on the port until it is taken, and the release of the snapshot goes with it as usual. The channel and table-copy halves written by the killed pair are idle halves. The table-copy tag is valid only once all 56 rows have arrived, so a partial copy is fetched again by the next pair.
+
+   ``cb_plan`` cannot stop a build, so a plan requested by a killed pair is finished and then dropped with ``drop_i`` (``StReady`` back to ``StFree`` without a swap). The front end takes the next pair as soon as the killed one retires, and its plan request waits until the drop. A request that the plan never took is withdrawn instead.
+
+Drain and clock gate
+   ``cb_core_slice`` wraps ``cb_core`` with the drain state machine (``StOnline``, ``StDraining``, ``StOffline``, ``StWaking``, in the encoding of ``CORE_STATUS``) and a ``cb_clock_gate`` on ``clk_i``. The core runs on the gated clock. Pairs reach it only while the state is online, and ``pair_ready_o`` is low in every other state. A draining core closes its gate only in a cycle in which it holds no pair and its request, gather-done, result and release outputs are all low, because a gate closed during a hand-over would freeze the handshake with its valid high. While offline or waking, the outputs and the kill mask are masked. A wake-up opens the gate at once, and the core becomes online only when ``wake_ack_q``, a register on the gated clock that samples the waking state, has seen a clock edge. Waking therefore takes two cycles, and a bit cleared meanwhile is acted on after the core is back online.
+
 Rate recovery
    ``cb_rrec`` issues one gather request a cycle while granted. Each returned beat is registered, then its up to 16 LLRs are rotated into the 16 lanes of the d-domain store (32 rows of 16 values, which a beat touches in at most two rows), the old values are read, and the sums are written in the next cycle. Two consecutive beats never touch the same value because N is at least 32, so the write of one beat overlaps the read of the next. Positions that no LLR reached read as 0 (puncturing) or +511 (shortening). The readout returns one row of 32 values in the d domain a cycle, selected from the store by a constant table per N and row that is built at elaboration from the sub-block pattern.
 
@@ -191,7 +208,7 @@ Reset and clock
 
 ``rst_ni`` is asserted asynchronously and released through ``cb_reset_sync``, two flip-flops on ``clk_i``, and the synchronized reset goes to every unit. Every control register has an asynchronous reset, while memories and data registers that are qualified by a reset valid bit have none. After the release, ``cb_csr`` raises its ready signals one cycle later and ``cb_llr_in`` raises ``tready`` one cycle later, and ``cb_tbl`` and ``cb_out`` start no transfer until they are asked to. The SDC declares ``rst_ni`` a false path, because it feeds only the synchronizer.
 
-The block has one clock and no gated clocks. The clock-gate wrapper ``cb_clock_gate`` exists in ``rtl/common`` but is not instantiated.
+The block has one clock. Each core slice gates it for its own core through ``cb_clock_gate``, whose synthesis view is the ASAP7 clock-gate cell. A reset opens every gate, and the drain state and the gate enable are registers on the free clock. The test enable of the gate is tied low.
 
 Timing and area
 ---------------

@@ -74,6 +74,10 @@ Core testbench
 
 ``dv/tb/core/cb_core_tb.sv`` runs one ``cb_core`` through a sequence of pairs written by ``gen_core_cases.py``. A sequence mixes clean, noisy, noise-only, all-zero, saturated and random candidates over every level, DCI sizes on both sides of every rate-matching switch, PBCH, all list sizes, forced sets, unmapped sets and banks with random tables that make every LUT entry and threshold matter. The testbench models the LLR slot and table store ports with a fixed read latency and random grants, and applies random backpressure on the result. It compares every result field but the cycle count with the model, checks that each released snapshot is the one dispatched with the pair, and counts gather completions per slot. At the end it prints the pairs per code class, the cycle statistics and the worst full decode at N = 512, K = 164, L = 8, which fails the run when it exceeds ``CORE_BUDGET`` (1,500). Sequences that once failed are kept in ``dv/tests/cases/core_*.txt`` and run by ``make core-saved``.
 
+With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of the pairs through ``kill_mask_i``. A killed pair gets its bit at a random cycle up to 80 or up to 1,500 cycles after dispatch, in the cycle in which its decode hands over the result (``path_done``), or in a cycle in which its result is offered. The bit stays high until the pair's result is taken, as the scheduler holds it, and stray bits come and go on reorder indices that the core does not hold. Results may then arrive out of order, so each one is matched to its pair by the reorder index. An aborted result must have status 5, RNTI index 0xF, RNTI value, metric, set and payload 0, the generation of the pair's snapshot, a cycle count of 0 if the pair never reached the decoder and no more than the cycles since its decode started otherwise, and it must be offered within 32 cycles of the kill. A killed pair may instead report its normal result, compared with the model, only if that result reached the result register at most two cycles after the kill. Every result must come with exactly one snapshot release in the same cycle, and each pair's gather must close exactly once before the next pair is taken. Every pair that is not killed is compared with the model as before. The run fails unless front-end aborts, decoder aborts and normal results of killed pairs all occur.
+
+``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.f`` defines ``CB_TB_SLICE``). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
+
 Top-level testbench
 -------------------
 
@@ -292,6 +296,9 @@ Make targets
    * - ``core-test``, ``core-saved``
      - the core testbench on a sequence of about 300 pairs (``CORE_PAIRS``) and on the saved sequences
      - yes
+   * - ``core-kill``, ``core-slice``
+     - the same sequence with 35 % of the pairs killed, and through the core slice with drains, wake-ups and resets
+     - yes
    * - ``core-agree-smoke``
      - the core testbench on 50 AWGN frames at each of the 12 accuracy points
      - yes
@@ -509,7 +516,8 @@ The coverage, mutant and large-build throughput figures above were measured befo
 Not yet verified
 ----------------
 
-* Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* Job abort and slot deadlines are not built, and nothing drives the core drain yet. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur at the top level, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* The kill inside a core and the drain and clock gate of a core slice are tested only in the core testbench. Until ``cb_top`` instantiates ``cb_core_slice`` and drives its kill mask and online bit, the top-level tests run neither, and the kill mask of ``cb_core`` is left open there (it defaults to no kill). The gated clock has been simulated only with the behavioural model of ``cb_clock_gate``, and no synthesis, timing or equivalence run covers the gate cell.
 * The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.
