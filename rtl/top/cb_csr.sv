@@ -35,17 +35,21 @@ module cb_csr
     input  logic          [              2:0]                queue_count_i,
     input  logic                                             queue_full_i,
     input  logic          [     NumCores-1:0]                core_busy_i,
+    input  logic          [     NumCores-1:0][          1:0] core_state_i,
     input  logic                                             rec_pending_i,
+    input  logic                                             owed_nonempty_i,
     output logic          [     NumCores-1:0]                core_online_o,
     output logic                                             abort_o,
     output logic          [      JobTagW-1:0]                abort_tag_o,
+    output logic                                             owed_clear_o,
     // staging and doorbell
     output logic                                             stage_we_o,
     output logic          [              8:0]                stage_word_o,
     output logic          [             31:0]                stage_wdata_o,
     output logic                                             doorbell_o,
+    output logic                                             doorbell_stage_err_o,
     input  logic                                             doorbell_done_i,
-    input  logic          [              1:0]                doorbell_result_i,
+    input  logic          [              2:0]                doorbell_result_i,
     input  logic          [              7:0]                doorbell_pairs_m1_i,
     // ring
     output logic          [     AxiAddrW-1:5]                ring_base_o,
@@ -113,6 +117,7 @@ module cb_csr
   localparam logic [15:0] AddrCoreOnline = 16'h0100;
   localparam logic [15:0] AddrCoreStatus = 16'h0104;
   localparam logic [15:0] AddrAbort = 16'h0108;
+  localparam logic [15:0] AddrOwedClear = 16'h010c;
   localparam logic [15:0] AddrStageBase = 16'h1000;
   localparam logic [15:0] AddrStageEnd = 16'h17fc;
 
@@ -127,9 +132,29 @@ module cb_csr
   localparam int unsigned IrqWrite = 6;
   localparam int unsigned IrqAborted = 7;
 
-  localparam logic [1:0] DoorbellAccepted = 2'd1;
-  localparam logic [1:0] DoorbellRefusedFull = 2'd2;
-  localparam logic [1:0] DoorbellRefusedHeader = 2'd3;
+  localparam int unsigned NumErr = 11;
+  localparam int unsigned ErrOverflow = 0;
+  localparam int unsigned ErrPartial = 1;
+  localparam int unsigned ErrOrphan = 2;
+  localparam int unsigned ErrTableRead = 3;
+  localparam int unsigned ErrTableCrc = 4;
+  localparam int unsigned ErrRefusedFull = 5;
+  localparam int unsigned ErrRefusedHeader = 6;
+  localparam int unsigned ErrWriteResp = 7;
+  localparam int unsigned ErrRefusedStaging = 8;
+  localparam int unsigned ErrRefusedTag = 9;
+  localparam int unsigned ErrRefusedOwed = 10;
+
+  localparam logic [2:0] DoorbellAccepted = 3'd1;
+  localparam logic [2:0] DoorbellRefusedFull = 3'd2;
+  localparam logic [2:0] DoorbellRefusedHeader = 3'd3;
+  localparam logic [2:0] DoorbellRefusedTag = 3'd4;
+  localparam logic [2:0] DoorbellRefusedOwed = 3'd5;
+  localparam logic [2:0] DoorbellRefusedStaging = 3'd6;
+
+  localparam logic [1:0] CoreOffline = 2'd2;
+  localparam logic [8:0] StageWordDeadline = 9'd2;
+  localparam int unsigned DeadlineReservedBit = 31;
 
   // Bus state
   logic                                    up_q;
@@ -149,8 +174,8 @@ module cb_csr
   logic                                    stop_q;
   logic [       NumIrq-1:0]                irq_status_q;
   logic [       NumIrq-1:0]                irq_enable_q;
-  logic [              7:0]                err_detail_q;
-  logic [              1:0]                job_result_q;
+  logic [       NumErr-1:0]                err_detail_q;
+  logic [              2:0]                job_result_q;
   logic [              7:0]                job_pairs_m1_q;
   logic [             15:0]                job_accepted_q;
   logic [             15:0]                jobs_done_q;
@@ -161,7 +186,7 @@ module cb_csr
   logic [    AxiAddrW-1:10]                tbl_addr_q;
   logic [NumBoundaries-1:0][BoundaryW-1:0] boundary_shadow_q;
   logic [     NumCores-1:0]                core_online_q;
-  logic [      JobTagW-1:0]                abort_tag_q;
+  logic                                    stage_err_q;
 
   logic                                    wr_fire;
   logic                                    wr_ok;
@@ -176,9 +201,12 @@ module cb_csr
   logic                                    in_stage_rd;
   logic [       NumIrq-1:0]                irq_events;
   logic [       NumIrq-1:0]                irq_clear;
-  logic [              7:0]                err_events;
-  logic [              7:0]                err_clear;
+  logic [       NumErr-1:0]                err_events;
+  logic [       NumErr-1:0]                err_clear;
+  logic                                    doorbell_finish;
   logic                                    doorbell_refused;
+  logic                                    stage_rejected;
+  logic [     NumCores-1:0]                core_offline;
   logic [             15:0][BoundaryW-1:0] boundary_shadow_pad;
   logic [             15:0][BoundaryW-1:0] boundary_active_pad;
 
@@ -208,7 +236,8 @@ module cb_csr
         (wr_addr == AddrCtrl), (wr_addr == AddrIrqStatus), (wr_addr == AddrIrqEnable),
         (wr_addr == AddrErrDetail), (wr_addr == AddrDoorbell), (wr_addr == AddrRingRd),
         (wr_addr == AddrRingThresh), (wr_addr == AddrTblAddrLo), (wr_addr == AddrTblAddrHi),
-        (wr_addr == AddrTblCommit), (wr_addr == AddrCoreOnline), (wr_addr == AddrAbort): begin
+        (wr_addr == AddrTblCommit), (wr_addr == AddrCoreOnline), (wr_addr == AddrAbort),
+        (wr_addr == AddrOwedClear): begin
           wr_ok = 1'b1;
         end
         (wr_addr == AddrRingBaseLo), (wr_addr == AddrRingBaseHi): begin
@@ -260,12 +289,13 @@ module cb_csr
         rd_value[8]   = load_busy_i;
         rd_value[9]   = |core_busy_i;
         rd_value[10]  = rec_pending_i;
+        rd_value[11]  = owed_nonempty_i;
       end
       (rd_addr == AddrIrqStatus): rd_value[NumIrq-1:0] = irq_status_q;
       (rd_addr == AddrIrqEnable): rd_value[NumIrq-1:0] = irq_enable_q;
-      (rd_addr == AddrErrDetail): rd_value[7:0] = err_detail_q;
+      (rd_addr == AddrErrDetail): rd_value[NumErr-1:0] = err_detail_q;
       (rd_addr == AddrJobStatus): begin
-        rd_value[1:0]   = job_result_q;
+        rd_value[2:0]   = job_result_q;
         rd_value[15:8]  = job_pairs_m1_q;
         rd_value[31:16] = job_accepted_q;
       end
@@ -294,7 +324,11 @@ module cb_csr
         rd_value[BoundaryW-1:0] = boundary_active_pad[rd_addr[5:2]];
       end
       (rd_addr == AddrCoreOnline): rd_value[NumCores-1:0] = core_online_q;
-      (rd_addr == AddrCoreStatus): rd_value[NumCores-1:0] = core_busy_i;
+      (rd_addr == AddrCoreStatus): begin
+        rd_value[NumCores-1:0] = core_busy_i;
+        rd_value[8+:NumCores] = core_offline;
+        rd_value[16+:2*NumCores] = core_state_i;
+      end
       in_stage_rd: rd_value = '0;
       default: begin
         rd_value = '0;
@@ -307,9 +341,16 @@ module cb_csr
     end
   end
 
+  // Decode core states
+  always_comb begin
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      core_offline[core] = core_state_i[core] == CoreOffline;
+    end
+  end
+
   // Collect interrupt and error events
-  assign doorbell_refused = doorbell_wait_q && doorbell_done_i &&
-                            (doorbell_result_i != DoorbellAccepted);
+  assign doorbell_finish  = doorbell_wait_q && doorbell_done_i;
+  assign doorbell_refused = doorbell_finish && (doorbell_result_i != DoorbellAccepted);
 
   always_comb begin
     irq_events = '0;
@@ -320,20 +361,23 @@ module cb_csr
     irq_events[IrqTable] = evt_read_err_i || evt_crc_err_i;
     irq_events[IrqWrite] = evt_write_err_i;
     irq_events[IrqAborted] = evt_aborted_i;
-    err_events = {
-      evt_write_err_i,
-      doorbell_refused && (doorbell_result_i == DoorbellRefusedHeader),
-      doorbell_refused && (doorbell_result_i == DoorbellRefusedFull),
-      evt_crc_err_i,
-      evt_read_err_i,
-      evt_orphan_i,
-      evt_partial_i,
-      evt_overflow_i
-    };
+    err_events = '0;
+    err_events[ErrOverflow] = evt_overflow_i;
+    err_events[ErrPartial] = evt_partial_i;
+    err_events[ErrOrphan] = evt_orphan_i;
+    err_events[ErrTableRead] = evt_read_err_i;
+    err_events[ErrTableCrc] = evt_crc_err_i;
+    err_events[ErrRefusedFull] = doorbell_refused && (doorbell_result_i == DoorbellRefusedFull);
+    err_events[ErrRefusedHeader] = doorbell_refused && (doorbell_result_i == DoorbellRefusedHeader);
+    err_events[ErrWriteResp] = evt_write_err_i;
+    err_events[ErrRefusedStaging] = doorbell_refused &&
+        (doorbell_result_i == DoorbellRefusedStaging);
+    err_events[ErrRefusedTag] = doorbell_refused && (doorbell_result_i == DoorbellRefusedTag);
+    err_events[ErrRefusedOwed] = doorbell_refused && (doorbell_result_i == DoorbellRefusedOwed);
     irq_clear = '0;
     err_clear = '0;
     if (wr_fire && wr_ok && (wr_addr == AddrIrqStatus)) irq_clear = wr_data[NumIrq-1:0];
-    if (wr_fire && wr_ok && (wr_addr == AddrErrDetail)) err_clear = wr_data[7:0];
+    if (wr_fire && wr_ok && (wr_addr == AddrErrDetail)) err_clear = wr_data[NumErr-1:0];
   end
 
   // Bus handshake state
@@ -372,7 +416,7 @@ module cb_csr
           bresp_q   <= wr_ok ? RespOkay : RespSlverr;
         end
       end
-      if (doorbell_wait_q && doorbell_done_i) begin
+      if (doorbell_finish) begin
         doorbell_wait_q <= 1'b0;
         aw_held_q <= 1'b0;
         w_held_q <= 1'b0;
@@ -410,13 +454,13 @@ module cb_csr
       tbl_addr_q <= '0;
       boundary_shadow_q <= '0;
       core_online_q <= '1;
-      abort_tag_q <= '0;
+      stage_err_q <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
       irq_status_q[IrqRingThresh] <= ring_thresh_hit_i;
       err_detail_q <= (err_detail_q & ~err_clear) | err_events;
       if (evt_job_done_i) jobs_done_q <= jobs_done_q + 16'd1;
-      if (doorbell_wait_q && doorbell_done_i) begin
+      if (doorbell_finish) begin
         job_result_q <= doorbell_result_i;
         if (doorbell_result_i == DoorbellAccepted) begin
           job_pairs_m1_q <= doorbell_pairs_m1_i;
@@ -441,19 +485,30 @@ module cb_csr
             boundary_shadow_q[wr_addr[5:2]] <= wr_data[BoundaryW-1:0];
           end
           (wr_addr == AddrCoreOnline): core_online_q <= wr_data[NumCores-1:0];
-          (wr_addr == AddrAbort): abort_tag_q <= wr_data[JobTagW-1:0];
           default: begin
           end
         endcase
       end
+
+      // Keep the rejection until the doorbell result is back, so the scheduler can
+      // sample it in any cycle of its check. No write is performed in between.
+      if (doorbell_finish) begin
+        stage_err_q <= 1'b0;
+      end else if (stage_rejected) begin
+        stage_err_q <= 1'b1;
+      end
     end
   end
+
+  // Mark a staging write that got SLVERR, including a misaligned or partial one
+  assign stage_rejected = wr_fire && !wr_ok && in_stage_wr;
 
   // Command pulses
   always_comb begin
     stage_we_o = wr_fire && wr_ok && in_stage_wr;
     stage_word_o = wr_addr[10:2];
     stage_wdata_o = wr_data;
+    if (stage_word_o == StageWordDeadline) stage_wdata_o[DeadlineReservedBit] = 1'b0;
     doorbell_o = wr_fire && wr_ok && (wr_addr == AddrDoorbell);
     ring_reset_o = wr_fire && wr_ok && (wr_addr == AddrRingSize);
     load_start_o = wr_fire && wr_ok && (wr_addr == AddrTblLoad);
@@ -462,12 +517,14 @@ module cb_csr
     commit_o = wr_fire && wr_ok && (wr_addr == AddrTblCommit);
     commit_mask_o = wr_data[NumSets-1:0];
     abort_o = wr_fire && wr_ok && (wr_addr == AddrAbort);
+    owed_clear_o = wr_fire && wr_ok && (wr_addr == AddrOwedClear);
   end
 
   // Register outputs
   assign stop_o = stop_q;
   assign core_online_o = core_online_q;
-  assign abort_tag_o = abort_tag_q;
+  assign abort_tag_o = wr_data[JobTagW-1:0];
+  assign doorbell_stage_err_o = stage_err_q;
   assign ring_base_o = ring_base_q;
   assign ring_size_log2_o = ring_size_q;
   assign ring_rd_o = ring_rd_q;
@@ -483,5 +540,9 @@ module cb_csr
                           (s_axil_rdata_o))
   `CB_ASSERT(bresp_stable, s_axil_bvalid_o && !s_axil_bready_i |=> $stable(s_axil_bresp_o))
   `CB_ASSERT(doorbell_one_at_a_time, doorbell_o |=> !doorbell_o)
+  `CB_ASSERT(doorbell_result_known,
+             doorbell_finish |-> (doorbell_result_i != 3'd0) && (doorbell_result_i != 3'd7))
+  `CB_ASSERT(no_write_during_doorbell, doorbell_wait_q |-> !wr_fire)
+  `CB_ASSERT_KNOWN(core_state_known, core_state_i)
 
 endmodule

@@ -8,6 +8,16 @@ test-cb-out:
 	@echo "test: cb_out_tb, seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_out_tb.f,cb_out_tb,$(SEED),)
 
+TESTS += test-cb-csr-large test-cb-csr-small
+
+test-cb-csr-large:
+	@echo "test: cb_csr_tb (4 cores), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=4)
+
+test-cb-csr-small:
+	@echo "test: cb_csr_tb (1 core), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=1)
+
 TESTS += test-cb-llr-in-large test-cb-llr-in-small
 
 test-cb-llr-in-large:
