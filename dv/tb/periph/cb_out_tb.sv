@@ -6,6 +6,7 @@ module cb_out_tb;
   localparam int unsigned RecordBytes = RecordW / 8;
   localparam int unsigned MaxCycles = 20000;
   localparam int unsigned QuietEdges = 4;
+  localparam int unsigned HoldLimit = 12;
 
   logic clk;
   logic rst_n;
@@ -109,6 +110,11 @@ module cb_out_tb;
   bit host_woken;
   bit stop_q;
   bit awvalid_q;
+  int unsigned accepted_total;
+  int unsigned issued_total;
+  int unsigned open_bursts;
+  int unsigned held_cycles;
+  int unsigned burst_log[$];
 
   // Write slave state
   typedef struct {
@@ -212,6 +218,10 @@ module cb_out_tb;
     host_rd = '0;
     pending_done = 0;
     pending_err = 0;
+    accepted_total = 0;
+    issued_total = 0;
+    open_bursts = 0;
+    held_cycles = 0;
     rst_n = 1'b1;
   endtask
 
@@ -227,6 +237,26 @@ module cb_out_tb;
     model_wr = '0;
     @(negedge clk);
     ring_reset = 1'b0;
+  endtask
+
+  // Read the record at the host read index and compare it
+  task automatic host_read();
+    logic [AxiAddrW-1:0] addr;
+    record_t got;
+    addr = ring_start() + AxiAddrW'((host_rd % ring_records()) * RecordBytes);
+    got  = {memory[addr[AxiAddrW-1:4]+1], memory[addr[AxiAddrW-1:4]]};
+    if (expected.size() == 0) begin
+      fail("host reads a record that was never sent");
+    end else begin
+      if (got !== expected[0]) begin
+        fail($sformatf("record %0d at %h differs", read_count, addr));
+      end
+      void'(expected.pop_front());
+      void'(expected_last.pop_front());
+    end
+    host_rd++;
+    read_count++;
+    if (ring_wr == host_rd) host_woken = 1'b0;
   endtask
 
   // Drive inputs for the next cycle
@@ -253,22 +283,7 @@ module cb_out_tb;
     if ((ring_wr != host_rd) && $urandom_range(
             99
         ) < read_percent && (!irq_host || host_woken)) begin
-      logic [AxiAddrW-1:0] addr;
-      record_t got;
-      addr = ring_start() + AxiAddrW'((host_rd % ring_records()) * RecordBytes);
-      got  = {memory[addr[AxiAddrW-1:4]+1], memory[addr[AxiAddrW-1:4]]};
-      if (expected.size() == 0) begin
-        fail("host reads a record that was never sent");
-      end else begin
-        if (got !== expected[0]) begin
-          fail($sformatf("record %0d at %h differs", read_count, addr));
-        end
-        void'(expected.pop_front());
-        void'(expected_last.pop_front());
-      end
-      host_rd++;
-      read_count++;
-      if (ring_wr == host_rd) host_woken = 1'b0;
+      host_read();
     end
     ring_rd = host_rd;
   endtask
@@ -277,10 +292,30 @@ module cb_out_tb;
   task automatic sample ();
     int unsigned lasts;
 
+    int unsigned free_entries;
+
     if (rec_valid && rec_ready) begin
       expected.push_back(rec);
       expected_last.push_back(rec_last);
       sent++;
+      accepted_total++;
+    end
+
+    // Flag a buffered record that waits while the ring has a free entry
+    free_entries = ring_records() - int'(RingIdxW'(model_issue - host_rd));
+    if (!awvalid && open_bursts == 0 && accepted_total != issued_total && !stop &&
+        free_entries > 0) begin
+      held_cycles++;
+      if (held_cycles == HoldLimit) begin
+        fail($sformatf(
+             "%0d records held back for %0d cycles with %0d free entries",
+             accepted_total - issued_total,
+             HoldLimit,
+             free_entries
+             ));
+      end
+    end else begin
+      held_cycles = 0;
     end
 
     if (awvalid && awready) begin
@@ -292,6 +327,9 @@ module cb_out_tb;
       aw_queue.push_back(burst);
       model_issue += RingIdxW'(burst.beats / 2);
       bursts++;
+      issued_total += burst.beats / 2;
+      open_bursts++;
+      burst_log.push_back(burst.beats / 2);
     end
 
     if (wvalid && wready) begin
@@ -329,6 +367,7 @@ module cb_out_tb;
       pending_done += lasts;
       if (bresp != 2'b00) pending_err++;
       model_wr += RingIdxW'(records);
+      open_bursts--;
       void'(b_due.pop_front());
       void'(b_burst.pop_front());
     end else if (bvalid && !bready) begin
@@ -396,6 +435,118 @@ module cb_out_tb;
              bursts - start_bursts);
   endtask
 
+  // Drive one cycle of the ring-space case: records up to a limit, a held or
+  // free write response and a host that reads only when woken
+  task automatic space_cycle(input int unsigned offer_limit, input bit hold_response);
+    logic [RingIdxW-1:0] prev_wr;
+    logic [RingIdxW-1:0] prev_rd;
+    logic [RingIdxW-1:0] prev_thresh;
+    if (!rec_valid || rec_ready) begin
+      rec_valid = 1'b0;
+      if (sent < offer_limit) begin
+        rec_valid = 1'b1;
+        rec = random_record();
+        rec_last = sent + 1 == records_to_send;
+      end
+    end
+    awready = 1'b1;
+    wready = 1'b1;
+    stop = 1'b0;
+    bvalid = !hold_response && (b_due.size() != 0);
+    bresp = 2'b00;
+    if (host_woken && (ring_wr != host_rd)) host_read();
+    ring_rd = host_rd;
+    prev_wr = ring_wr;
+    prev_rd = ring_rd;
+    prev_thresh = ring_thresh;
+    @(posedge clk);
+    sample ();
+    @(negedge clk);
+    cycle++;
+    check_outputs(prev_wr, prev_rd, prev_thresh);
+  endtask
+
+  // Ring of 16 with threshold 12 and nine records unread: the next eight ready
+  // records must leave as a burst of seven, or no interrupt ever comes
+  task automatic run_space_case();
+    int unsigned steps;
+    int unsigned expected_bursts[4] = '{1, 8, 7, 1};
+    $display("cb_out_tb: phase ring space, ring of 16, threshold 12");
+    program_ring(40'h00_0004_0000, 4, 12);
+    sent = 0;
+    read_count = 0;
+    records_to_send = 17;
+    host_woken = 1'b0;
+    irq_host = 1'b1;
+    burst_log.delete();
+
+    // Send the first record alone
+    steps = 0;
+    while (open_bursts == 0 && steps < 50) begin
+      space_cycle(1, 1'b1);
+      steps++;
+    end
+
+    // Let eight more collect behind its held response
+    steps = 0;
+    while (sent < 9 && steps < 50) begin
+      space_cycle(9, 1'b1);
+      steps++;
+    end
+    repeat (4) space_cycle(9, 1'b1);
+    steps = 0;
+    while (burst_log.size() < 2 && steps < 50) begin
+      space_cycle(9, 1'b0);
+      steps++;
+    end
+
+    // Offer eight more while the burst of eight waits for its response
+    steps = 0;
+    while ((sent < 17 || b_due.size() == 0) && steps < 80) begin
+      space_cycle(17, 1'b1);
+      steps++;
+    end
+    repeat (4) space_cycle(17, 1'b1);
+    $display("cb_out_tb: %0d records issued, %0d unread, responses released", issued_total,
+             int'(RingIdxW'(model_issue - host_rd)));
+
+    // Release the responses and let the host read when woken
+    steps = 0;
+    while ((read_count < records_to_send || busy || pending_done != 0) && steps < 400) begin
+      space_cycle(17, 1'b0);
+      steps++;
+    end
+    if (read_count < records_to_send) begin
+      fail($sformatf(
+           "ring-space case hangs with %0d of %0d records read, %0d unread",
+           read_count,
+           records_to_send,
+           int'(RingIdxW'(ring_wr - host_rd))
+           ));
+    end
+    if (burst_log.size() != 4) begin
+      fail($sformatf("ring-space case made %0d bursts, expected 4", burst_log.size()));
+    end
+    for (int unsigned index = 0; index < burst_log.size() && index < 4; index++) begin
+      if (burst_log[index] != expected_bursts[index]) begin
+        fail($sformatf(
+             "ring-space burst %0d has %0d records, expected %0d",
+             index,
+             burst_log[index],
+             expected_bursts[index]
+             ));
+      end
+    end
+    rec_valid = 1'b0;
+    irq_host  = 1'b0;
+    begin
+      string sizes;
+      sizes = "";
+      foreach (burst_log[index]) sizes = {sizes, $sformatf(" %0d", burst_log[index])};
+      $display("cb_out_tb: phase ring space done, bursts of%s records", sizes);
+    end
+  endtask
+
   task automatic set_traffic(input int unsigned rec_p, input int unsigned aw_p,
                              input int unsigned w_p, input int unsigned read_p,
                              input int unsigned b_max, input int unsigned error_p,
@@ -426,6 +577,9 @@ module cb_out_tb;
     rec = '0;
     rec_last = 1'b0;
     apply_reset();
+
+    // Review case of the space rule
+    run_space_case();
 
     // Small ring across a 4 KB boundary with a slow reader
     program_ring(40'h12_3456_7FC0, 3, 0);
