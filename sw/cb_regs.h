@@ -35,6 +35,7 @@
 #define CB_CORE_ONLINE      0x0100u
 #define CB_CORE_STATUS      0x0104u
 #define CB_ABORT            0x0108u
+#define CB_OWED_CLEAR       0x010Cu
 
 /* Staging window */
 #define CB_JOB_HDR0         0x1000u
@@ -58,6 +59,17 @@
 #define CB_STATUS_TBL_BUSY  (1u << 8)
 #define CB_STATUS_CORE_BUSY (1u << 9)
 #define CB_STATUS_PENDING   (1u << 10)
+#define CB_STATUS_OWED      (1u << 11)
+
+/* CORE_ONLINE and CORE_STATUS, c = 0 to NUM_CORES - 1 */
+#define CB_CORE_BIT(c)      (1u << (c))
+#define CB_CORE_BUSY(v)     ((v) & 0xFu)
+#define CB_CORE_OFFLINE(v)  (((v) >> 8) & 0xFu)
+#define CB_CORE_STATE(v, c) (((v) >> (16u + 2u * (c))) & 0x3u)
+#define CB_CORE_ST_ONLINE   0u
+#define CB_CORE_ST_DRAINING 1u
+#define CB_CORE_ST_OFFLINE  2u
+#define CB_CORE_ST_WAKING   3u
 
 /* Interrupt causes */
 #define CB_IRQ_JOB_DONE     (1u << 0)
@@ -78,13 +90,21 @@
 #define CB_ERR_REFUSED_FULL (1u << 5)
 #define CB_ERR_REFUSED_HDR  (1u << 6)
 #define CB_ERR_WRITE_RESP   (1u << 7)
+#define CB_ERR_REFUSED_STAGING (1u << 8)
+#define CB_ERR_REFUSED_TAG  (1u << 9)
+#define CB_ERR_REFUSED_OWED (1u << 10)
 
 /* JOB_STATUS */
-#define CB_JOB_RESULT(v)    ((v) & 0x3u)
+#define CB_JOB_RESULT(v)    ((v) & 0x7u)
+#define CB_JOB_NONE         0u
 #define CB_JOB_ACCEPTED     1u
 #define CB_JOB_REFUSED_FULL 2u
 #define CB_JOB_REFUSED_HDR  3u
+#define CB_JOB_REFUSED_TAG  4u
+#define CB_JOB_REFUSED_OWED 5u
+#define CB_JOB_REFUSED_STAGING 6u
 #define CB_JOB_PAIRS(v)     ((((v) >> 8) & 0xFFu) + 1u)
+#define CB_JOB_DOORBELLS(v) (((v) >> 16) & 0xFFFFu)
 
 /* TBL_STATUS */
 #define CB_TBL_BUSY         (1u << 0)
@@ -107,6 +127,9 @@
   (((uint32_t)(a) & 0xFFu) | (((uint32_t)(pbch) & 0x1u) << 8) | (1u << 31))
 #define CB_CAND_WORD(unit, level, mask) \
   (((uint32_t)(unit) & 0xFFu) | (((uint32_t)(level) & 0x1Fu) << 8) | (((uint32_t)(mask) & 0xFu) << 16))
+#define CB_DEADLINE_MAX     0x7FFFFFFFu
+#define CB_DEADLINE_WORD(cycles) ((uint32_t)(cycles) & CB_DEADLINE_MAX)
+#define CB_ABORT_WORD(tag)  ((uint32_t)(tag) & 0xFFFFu)
 
 /* Record status codes */
 enum cb_status {
@@ -152,5 +175,65 @@ static inline uint32_t cb_rec_bits(const struct cb_record *r, unsigned lsb, unsi
 #define CB_REC_CYCLES(r)    cb_rec_bits((r), 96, 12)
 #define CB_REC_A_LEN(r)     cb_rec_bits((r), 108, 8)
 #define CB_REC_PAYLOAD_BIT(r, j) cb_rec_bits((r), 116u + (j), 1)
+
+/* Table image, bit i of the image is bit i % 8 of byte i / 8 */
+#define CB_IMG_BYTES        1024u
+#define CB_IMG_BEAT_BITS    128u
+#define CB_IMG_MODE_BIT     0u
+#define CB_IMG_MODE_3BIT    1u
+#define CB_IMG_THRESHOLDS   7u
+#define CB_IMG_THRESH_BIT(t) (16u + 10u * ((t) - 1u))
+#define CB_IMG_THRESH_W     10u
+
+/* f and g tables of depth d = 1 to 9, six beats each from beat 2 */
+#define CB_IMG_DEPTHS       9u
+#define CB_IMG_DEPTH_BIT(d) ((2u + 6u * ((d) - 1u)) * CB_IMG_BEAT_BITS)
+#define CB_IMG_F_BIT(d, a, b) (CB_IMG_DEPTH_BIT(d) + 3u * (8u * (a) + (b)))
+#define CB_IMG_F_W          3u
+#define CB_IMG_G_BIT(d, agree, a, b) \
+  (CB_IMG_DEPTH_BIT(d) + 192u + 4u * (64u * (agree) + 8u * (a) + (b)))
+#define CB_IMG_G_W          4u
+
+/* Tail block from beat 56: metric tables by depth, thresholds by code class */
+#define CB_IMG_TAIL_BIT     (56u * CB_IMG_BEAT_BITS)
+#define CB_IMG_METRICS      8u
+#define CB_IMG_METRIC_BIT(d, m) (CB_IMG_TAIL_BIT + 48u * ((d) - 1u) + 6u * (m))
+#define CB_IMG_METRIC_W     6u
+#define CB_CODE_CLASSES     9u
+#define CB_CHECKPOINTS      3u
+#define CB_IMG_ET_BIT(c, k) (CB_IMG_TAIL_BIT + 432u + 48u * (c) + 16u * ((k) - 1u))
+#define CB_IMG_ET_W         16u
+#define CB_ET_NEVER         0xFFFFu
+
+/* CRC-32 as zlib computes it, over bytes 0 to 1007, stored little-endian */
+#define CB_IMG_CRC_BYTE     1008u
+
+/* Code class of a pair, from log2 N (7 to 9) and K. PBCH is class 6. */
+static inline unsigned cb_code_class(unsigned log2_n, unsigned k)
+{
+  unsigned range = (k <= 56u) ? 0u : (k <= 100u) ? 1u : 2u;
+  return 3u * (log2_n - 7u) + range;
+}
+
+/* Write a field of up to 32 bits into an image */
+static inline void cb_img_put(uint8_t *image, unsigned lsb, unsigned width, uint32_t value)
+{
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    uint8_t mask = (uint8_t)(1u << (bit % 8));
+    if ((value >> i) & 1u) image[bit / 8] |= mask;
+    else image[bit / 8] &= (uint8_t)~mask;
+  }
+}
+
+static inline uint32_t cb_img_get(const uint8_t *image, unsigned lsb, unsigned width)
+{
+  uint32_t value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    value |= (uint32_t)((image[bit / 8] >> (bit % 8)) & 1u) << i;
+  }
+  return value;
+}
 
 #endif

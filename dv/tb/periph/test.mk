@@ -18,6 +18,16 @@ test-cb-csr-small:
 	@echo "test: cb_csr_tb (1 core), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=1)
 
+TESTS += test-cb-regs
+
+# The register header must compile cleanly and match the register map and image format
+test-cb-regs:
+	@echo "test: register header"
+	@mkdir -p $(BUILD_DIR)/regs
+	gcc -std=c99 -O1 -Wall -Wextra -Wpedantic -Werror -Isw -o $(BUILD_DIR)/regs/cb_regs_check \
+	  $(PERIPH_TB)/cb_regs_check.c
+	$(BUILD_DIR)/regs/cb_regs_check
+
 TESTS += test-cb-llr-in-large test-cb-llr-in-small
 
 test-cb-llr-in-large:

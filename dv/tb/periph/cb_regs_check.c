@@ -1,0 +1,138 @@
+/* Register header check */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "cb_regs.h"
+
+#define IMAGE_BITS (CB_IMG_BYTES * 8u)
+
+static unsigned errors;
+static unsigned owner[IMAGE_BITS];
+
+static void check(int condition, const char *what)
+{
+  if (!condition) {
+    printf("cb_regs_check: error: %s\n", what);
+    errors++;
+  }
+}
+
+/* Claim the bits of one field, failing on overlap or on the CRC word */
+static void claim(unsigned lsb, unsigned width, unsigned field)
+{
+  char what[96];
+  for (unsigned bit = lsb; bit < lsb + width; bit++) {
+    if (bit >= CB_IMG_CRC_BYTE * 8u) {
+      snprintf(what, sizeof what, "field %u reaches the CRC at bit %u", field, bit);
+      check(0, what);
+      return;
+    }
+    if (owner[bit] != 0) {
+      snprintf(what, sizeof what, "fields %u and %u share bit %u", owner[bit], field, bit);
+      check(0, what);
+      return;
+    }
+    owner[bit] = field;
+  }
+}
+
+static unsigned popcount(uint32_t value)
+{
+  unsigned count = 0;
+  for (; value != 0; value &= value - 1u) count++;
+  return count;
+}
+
+int main(void)
+{
+  unsigned field = 1;
+  unsigned last_tail_bit = 0;
+  uint8_t image[CB_IMG_BYTES];
+
+  /* Lay out every image field once */
+  printf("cb_regs_check: image layout\n");
+  claim(CB_IMG_MODE_BIT, 1, field++);
+  for (unsigned t = 1; t <= CB_IMG_THRESHOLDS; t++) claim(CB_IMG_THRESH_BIT(t), CB_IMG_THRESH_W, field++);
+  for (unsigned d = 1; d <= CB_IMG_DEPTHS; d++) {
+    for (unsigned a = 0; a < 8; a++) {
+      for (unsigned b = 0; b < 8; b++) {
+        claim(CB_IMG_F_BIT(d, a, b), CB_IMG_F_W, field++);
+        claim(CB_IMG_G_BIT(d, 0u, a, b), CB_IMG_G_W, field++);
+        claim(CB_IMG_G_BIT(d, 1u, a, b), CB_IMG_G_W, field++);
+      }
+    }
+    check(CB_IMG_G_BIT(d, 1u, 7u, 7u) + CB_IMG_G_W <= CB_IMG_DEPTH_BIT(d) + 768u,
+          "depth block longer than six beats");
+  }
+  check(CB_IMG_DEPTH_BIT(1u) == 2u * CB_IMG_BEAT_BITS, "depth 1 not at beat 2");
+  check(CB_IMG_DEPTH_BIT(9u) + 768u == CB_IMG_TAIL_BIT, "depth blocks do not end at the tail");
+  for (unsigned d = 1; d <= CB_IMG_DEPTHS; d++) {
+    for (unsigned m = 0; m < CB_IMG_METRICS; m++) {
+      claim(CB_IMG_METRIC_BIT(d, m), CB_IMG_METRIC_W, field++);
+    }
+  }
+  for (unsigned c = 0; c < CB_CODE_CLASSES; c++) {
+    for (unsigned k = 1; k <= CB_CHECKPOINTS; k++) {
+      claim(CB_IMG_ET_BIT(c, k), CB_IMG_ET_W, field++);
+      if (CB_IMG_ET_BIT(c, k) + CB_IMG_ET_W > last_tail_bit) last_tail_bit = CB_IMG_ET_BIT(c, k) + CB_IMG_ET_W;
+    }
+  }
+  check(last_tail_bit == CB_IMG_TAIL_BIT + 864u, "tail fields do not end at tail bit 864");
+  check(CB_IMG_TAIL_BIT + 896u == 63u * CB_IMG_BEAT_BITS, "tail block is not beats 56 to 62");
+  check(CB_IMG_CRC_BYTE == 63u * CB_IMG_BEAT_BITS / 8u, "CRC not in beat 63");
+  for (unsigned bit = CB_IMG_TAIL_BIT; bit < CB_IMG_TAIL_BIT + 864u; bit++) {
+    if (owner[bit] == 0) {
+      check(0, "gap in the tail block");
+      break;
+    }
+  }
+
+  /* Place fields in the byte order of the image */
+  printf("cb_regs_check: field access\n");
+  memset(image, 0, sizeof image);
+  cb_img_put(image, CB_IMG_THRESH_BIT(1u), CB_IMG_THRESH_W, 0x3FFu);
+  check(image[2] == 0xFFu && image[3] == 0x03u && image[4] == 0, "threshold 1 not at bytes 2 and 3");
+  cb_img_put(image, CB_IMG_ET_BIT(8u, 3u), CB_IMG_ET_W, 0xBEEFu);
+  check(image[1002] == 0xEFu && image[1003] == 0xBEu, "last threshold not at bytes 1002 and 1003");
+  check(cb_img_get(image, CB_IMG_ET_BIT(8u, 3u), CB_IMG_ET_W) == 0xBEEFu, "threshold read back");
+  cb_img_put(image, CB_IMG_METRIC_BIT(2u, 7u), CB_IMG_METRIC_W, 0x2Au);
+  check(cb_img_get(image, CB_IMG_TAIL_BIT + 90u, 6u) == 0x2Au, "metric M_2[7] not at tail bit 90");
+  cb_img_put(image, CB_IMG_METRIC_BIT(2u, 7u), CB_IMG_METRIC_W, 0u);
+  check(cb_img_get(image, CB_IMG_TAIL_BIT + 90u, 6u) == 0u, "metric field not cleared");
+
+  /* Code classes at the range edges */
+  printf("cb_regs_check: code classes\n");
+  check(cb_code_class(9u, 56u) == 6u, "PBCH is not class 6");
+  check(cb_code_class(7u, 36u) == 0u, "N 128, K 36");
+  check(cb_code_class(7u, 57u) == 1u, "N 128, K 57");
+  check(cb_code_class(8u, 100u) == 4u, "N 256, K 100");
+  check(cb_code_class(8u, 101u) == 5u, "N 256, K 101");
+  check(cb_code_class(9u, 164u) == 8u, "N 512, K 164");
+
+  /* Register fields */
+  printf("cb_regs_check: register fields\n");
+  check(popcount(CB_ERR_OVERFLOW | CB_ERR_PARTIAL_UNIT | CB_ERR_ORPHAN | CB_ERR_TABLE_READ |
+                 CB_ERR_TABLE_CRC | CB_ERR_REFUSED_FULL | CB_ERR_REFUSED_HDR | CB_ERR_WRITE_RESP |
+                 CB_ERR_REFUSED_STAGING | CB_ERR_REFUSED_TAG | CB_ERR_REFUSED_OWED) == 11u &&
+            (CB_ERR_REFUSED_STAGING | CB_ERR_REFUSED_TAG | CB_ERR_REFUSED_OWED) == 0x700u,
+        "ERR_DETAIL bits");
+  check(CB_JOB_RESULT(0xFFFF0006u) == CB_JOB_REFUSED_STAGING && CB_JOB_REFUSED_TAG == 4u &&
+            CB_JOB_REFUSED_OWED == 5u,
+        "JOB_STATUS result codes");
+  check(CB_JOB_DOORBELLS(0x12340001u) == 0x1234u, "JOB_STATUS doorbell count");
+  check(CB_STATUS_OWED == 0x800u && CB_OWED_CLEAR == 0x010Cu, "owed-fill bit and register");
+  for (unsigned c = 0; c < 4; c++) {
+    check(CB_CORE_STATE(0x00E40400u, c) == c, "CORE_STATUS state field");
+  }
+  check(CB_CORE_OFFLINE(0x00E40400u) == 0x4u, "CORE_STATUS offline field");
+  check(CB_DEADLINE_WORD(0xFFFFFFFFu) == 0x7FFFFFFFu, "JOB_DEADLINE reserved bit");
+  check(CB_ST_ABORTED == 5 && CB_ST_SKIPPED == 6, "record status codes");
+
+  if (errors != 0) {
+    printf("cb_regs_check: FAIL, %u errors\n", errors);
+    return 1;
+  }
+  printf("cb_regs_check: PASS, %u image fields\n", field - 1u);
+  return 0;
+}
