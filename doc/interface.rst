@@ -377,7 +377,7 @@ A valid pair is handed to a core together with a snapshot of the table store tak
 Deadlines and abort
 -------------------
 
-A job with a nonzero ``JOB_DEADLINE`` D expires in cycle t0 + D, where t0 is the cycle in which its doorbell is accepted. A write of ``ABORT`` with tag T makes the live job with job tag T expire in the cycle in which the write is performed, or earlier if its deadline falls earlier. An abort that names no live job does nothing, and every ``ABORT`` write gets OKAY. Deadlines run while ``STOP`` is set and while every core is offline.
+A job with a nonzero ``JOB_DEADLINE`` D expires in cycle t0 + D, where t0 is the cycle in which its doorbell is accepted. A write of ``ABORT`` with tag T makes the live job with job tag T expire in the cycle in which the write is performed, or earlier if its deadline falls earlier. An abort that names no live job does nothing and still gets OKAY. Like every register write, an ``ABORT`` write with a partial strobe is ignored and gets SLVERR. Deadlines run while ``STOP`` is set and while every core is offline.
 
 When a job expires, each pair that has no result yet ends in one of two ways:
 

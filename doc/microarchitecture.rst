@@ -121,7 +121,62 @@ A pair passes through the block in the following steps.
 Register block
 --------------
 
-``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. A write is performed at the earliest in the cycle after both halves are accepted, so ``arready`` stays low while both halves are held, to keep reads behind every accepted write. A read accepted in the same cycle as the second half of a write is performed first, as the interface specification requires. An access whose address bits 1 and 0 are not zero is not performed and gets SLVERR. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
+``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. A write is performed at the earliest in the cycle after both halves are accepted, so ``arready`` stays low while both halves are held, to keep reads behind every accepted write. A read accepted in the same cycle as the second half of a write is performed first, as the interface specification requires. An access whose address bits 1 and 0 are not zero is not performed and gets SLVERR.
+
+Command pulses leave the block in the cycle the write is performed, with their data taken straight from the held write word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - pulse on
+     - data
+   * - ``stage_we_o``
+     - a staging write that gets OKAY
+     - ``stage_word_o``, ``stage_wdata_o`` (bit 31 of ``JOB_DEADLINE`` cleared)
+   * - ``doorbell_o``
+     - a ``DOORBELL`` write with all strobes set
+     - none
+   * - ``abort_o``
+     - an ``ABORT`` write with all strobes set
+     - ``abort_tag_o``, bits 15 to 0 of the write
+   * - ``owed_clear_o``
+     - an ``OWED_CLEAR`` write with all strobes set
+     - none
+   * - ``load_start_o``, ``commit_o``, ``ring_reset_o``
+     - an accepted ``TBL_LOAD``, ``TBL_COMMIT`` or ``RING_SIZE`` write
+     - ``load_set_o``, ``commit_mask_o``
+
+The scheduler answers a doorbell with ``doorbell_done_i`` and a result on ``doorbell_result_i``, which the block copies into ``JOB_STATUS`` bits 2 to 0. Every result other than 1 raises ``DOORBELL_REFUSED`` and the SLVERR response, and sets one ``ERR_DETAIL`` bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - meaning
+     - ``ERR_DETAIL`` bit
+   * - 1
+     - accepted
+     - none
+   * - 2
+     - queue full
+     - 5
+   * - 3
+     - header out of range
+     - 6
+   * - 4
+     - job tag live
+     - 9
+   * - 5
+     - fill tag owed
+     - 10
+   * - 6
+     - staging write rejected
+     - 8
+
+``doorbell_stage_err_o`` is set by any write into the staging window that gets SLVERR, including a partial or misaligned one. It is cleared when a doorbell result comes back, accepted or refused, and not when the doorbell is performed. Because no write is performed while a doorbell waits, the level is stable over the whole check, and the scheduler may sample it in any cycle of it. A ``DOORBELL`` write with a partial strobe is not a doorbell and leaves the level set.
+
+``CORE_STATUS`` is built from ``core_busy_i`` and ``core_state_i`` without a register stage. Bits 11 to 8 decode the offline state (2) of each core, and bits 23 to 16 carry the raw states. ``STATUS`` bit 11 is ``owed_nonempty_i``. ``CORE_ONLINE`` resets to ``NUM_CORES`` ones and drives ``core_online_o`` directly.
 
 LLR ingest
 ----------
@@ -149,7 +204,7 @@ The store port gives an image beat priority over core reads, and grants core rea
 Record writer
 -------------
 
-``cb_out`` buffers up to eight records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. The burst size is the smallest of the buffered records, the records up to the first job end, the ring space below ``RING_RD``, the records to the end of the ring and the records to the next 4 KB boundary. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
+``cb_out`` buffers up to eight records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. The burst size is the smallest of the buffered records, the records up to the first job end, the free ring entries (``2^RING_SIZE`` less the issue index minus ``RING_RD``), the records to the end of the ring and the records to the next 4 KB boundary. Because the free entries are one term of that minimum, a burst is shortened to the space that is left rather than waiting for room for all buffered records, so a ring with one free entry always takes the next record and the unread count can reach ``RING_THRESH``. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
 
 Decoder core
 ------------

@@ -52,7 +52,10 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - reference pair list from the rules for invalid pairs, fake cores with different latencies so that results finish out of order, header and full refusals, back-to-back jobs
    * - ``dv/tb/periph/cb_out_tb.sv``
      - ``cb_out``
-     - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst
+     - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst. A directed case runs a ring of 16 with ``RING_THRESH`` 12 and nine records unread, where the next eight must leave as a burst of 7, and every phase fails when a buffered record waits 12 cycles while the ring has a free entry and nothing is outstanding.
+   * - ``dv/tb/periph/cb_csr_tb.sv``
+     - ``cb_csr``, 4 cores and 1 core
+     - register values from the register map, a scheduler model that answers doorbells by the refusal order of the interface specification, every ``CORE_STATUS`` state, ``OWED_CLEAR`` and ``ABORT`` pulses counted against the writes, the reserved ``JOB_DEADLINE`` bit, every doorbell result, staging writes lost to a full queue followed by a doorbell that must be refused with result 6, and a reset while a doorbell waits.
    * - ``dv/tb/plan/cb_plan_tb.sv``
      - ``cb_plan``
      - reference plans of every valid code from ``plan_ref.py``, which is checked against the frame generator first, offered in random order with repeats that hit the held halves, reset during a build
@@ -283,7 +286,7 @@ Make targets
    * - ``tables-check``
      - images regenerate identically, layout, CRC-32 and decoding through the committed sets
      - yes
-   * - ``test-cb-fifo``, ``test-cb-ram``, ``test-cb-out``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-dec``
+   * - ``test-cb-fifo``, ``test-cb-ram``, ``test-cb-out``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-dec``
      - the unit testbenches
      - yes
    * - ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large``, ``test-fv-tbl``
@@ -297,6 +300,9 @@ Make targets
      - yes
    * - ``top-test``, ``top-large-test``
      - the top-level CI sets of both builds
+     - yes
+   * - ``test-cb-regs``
+     - compiles the register header with every warning as an error and checks the image layout (no overlap, tail block ending at bit 864, CRC word clear), field access and code classes against the interface specification and the decoder algorithm document
      - yes
    * - ``sweep-smoke``
      - short runs of the model sweeps

@@ -185,6 +185,8 @@ module cb_csr_tb #(
   logic [2:0] forced_result;
   logic [2:0] last_result;
   int unsigned doorbells;
+  int unsigned doorbells_before_reset;
+  int unsigned doorbell_delay;
   int unsigned done_countdown;
   logic [2:0] pending_result;
 
@@ -222,7 +224,7 @@ module cb_csr_tb #(
         else if (queue_full) pending_result = 3'd2;
         else if (expected_stage_err) pending_result = 3'd6;
         else pending_result = 3'd1;
-        done_countdown = DoorbellDelay;
+        done_countdown = doorbell_delay;
       end
     end
   end
@@ -386,6 +388,7 @@ module cb_csr_tb #(
     owed_clear_writes = 0;
     owed_clear_pulses = 0;
     doorbells = 0;
+    doorbell_delay = DoorbellDelay;
     done_countdown = 0;
     forced_result = 3'd0;
     last_result = 3'd0;
@@ -417,7 +420,7 @@ module cb_csr_tb #(
     settle(3);
 
     // Check reset values
-    $display("cb_csr_tb: reset values, %0d cores", NumCores);
+    $display("cb_csr_tb: reset values, NumCores = %0d", NumCores);
     read_expect(RegId, 32'hcb5c_0100, Okay);
     read_expect(RegCoreOnline, 32'((1 << NumCores) - 1), Okay);
     expect_equal("core_online_o after reset", 32'(core_online), 32'((1 << NumCores) - 1));
@@ -565,6 +568,61 @@ module cb_csr_tb #(
     expect_equal("partial doorbell write", 32'(resp), 32'(Slverr));
     expect_equal("staging error after a partial doorbell", 32'(doorbell_stage_err), 32'd1);
     ring_doorbell(3'd6);
+
+    // Reset while a doorbell waits, with dirty registers and a staging error
+    $display("cb_csr_tb: reset while a doorbell waits");
+    write_expect(RegCoreOnline, 32'h0, Okay);
+    write_expect(RegIrqEnable, 32'hff, Okay);
+    write_reg(RegJobHdr0, 32'h0, 4'h1, resp);
+    doorbells_before_reset = doorbells;
+    doorbell_delay = 40;
+    fork
+      write_reg(RegDoorbell, 32'h0, 4'hf, resp);
+      settle(10);
+    join_any
+    disable fork;
+    expect_equal("doorbells before the reset", doorbells, doorbells_before_reset + 1);
+    rst_n = 1'b0;
+    done_countdown = 0;
+    doorbell_delay = DoorbellDelay;
+    expected_stage_err = 1'b0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    settle(1);
+    expect_equal("ready and valid outputs in reset", {awready, wready, arready, bvalid, rvalid}, 0);
+    settle(2);
+    rst_n = 1'b1;
+
+    // Offer a read in the first cycle after the release
+    araddr = RegCoreStatus;
+    arvalid = 1'b1;
+    core_state[0] = 2'd2;
+    begin
+      int unsigned waited;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!arready && waited < 4);
+      expect_equal("cycles to the first read after reset", waited, 2);
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+    rready  = 1'b1;
+    expect_equal("first read after reset", rdata, core_status_value());
+    expect_equal("first read response after reset", 32'(rvalid && rresp == Okay), 1);
+    @(negedge clk);
+    rready = 1'b0;
+    core_state = '0;
+    read_expect(RegId, 32'hcb5c_0100, Okay);
+    read_expect(RegCoreOnline, 32'((1 << NumCores) - 1), Okay);
+    read_expect(RegIrqEnable, 32'h0, Okay);
+    read_expect(RegJobStatus, 32'h0, Okay);
+    expect_equal("staging error after the reset", 32'(doorbell_stage_err), 32'd0);
+    stage_job(16'd7, rejected);
+    expect_equal("writes rejected after the reset", rejected, 0);
+    ring_doorbell(3'd1);
 
     settle(4);
     expect_equal("abort pulses at the end", abort_pulses, abort_writes);
