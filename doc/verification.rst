@@ -240,13 +240,11 @@ Mutants
    * - outcome
      - rows
    * - killed
-     - 25
+     - 26, of which m15 (abort pulse of ``cb_csr``) was run alone with ``test-cb-csr-small`` after the others
    * - proved equivalent by eqy
      - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``)
    * - waived
      - m26 (both arms of the 3-bit metric clamp select the same entry at magnitude 3, and eqy did not finish on the whole path unit), m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read)
-   * - survived, known issue
-     - m15 (abort pulse of ``cb_csr``, which has no consumer until job abort is built)
 
 Make targets
 ------------
@@ -515,7 +513,7 @@ The coverage, mutant and large-build throughput figures above were measured befo
 Not yet verified
 ----------------
 
-* Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur, and the reorder buffer proof leaves them out. The register block's own ports for them are checked by its unit test.
 * The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.
