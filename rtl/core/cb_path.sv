@@ -61,6 +61,7 @@ module cb_path
   logic [DepthW-1:0] node_depth;
   metric_tbl_t node_metric;
   metric_tbl_t metric_tbl;
+  term_thr_t class_term_thr;
   term_thr_t term_thr;
   logic [3:0] node_level;
   logic [MaxL-1:0][PeWidth-1:0] node_lanes;
@@ -144,8 +145,15 @@ module cb_path
   // Keep the termination thresholds of the pair's code class
   // The plan and the table copy change only at a swap, ahead of start, so the choice is
   // settled long before the first checkpoint.
+  always_comb begin
+    class_term_thr = '0;
+    for (int unsigned c = 0; c < NumCodeClasses; c++) begin
+      class_term_thr |= class_thr[c] & {TermSetW{code_class_i == ClassW'(c)}};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    term_thr <= class_thr[code_class_i];
+    term_thr <= class_term_thr;
   end
 
   cb_path_ctrl #(
