@@ -55,24 +55,26 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst
    * - ``dv/tb/plan/cb_plan_tb.sv``
      - ``cb_plan``
-     - reference plans of every valid code from ``plan_ref.py``, which is checked against the frame generator first, offered in random order with repeats that hit the held halves, reset during a build
+     - reference plans of every valid code from ``plan_ref.py``, which is checked against the frame generator first, offered in random order with repeats that hit the held halves, reset during a build. The code class of every plan is compared, and every class must occur.
    * - ``dv/tb/front/cb_front_tb.sv``
      - ``cb_rrec`` and ``cb_quant``
      - rate recovery, sub-block deinterleaving, set choice and quantizer written in the testbench, random gather and table latencies and grants, boundaries placed on candidate magnitudes, bank reloads that change the load serial
    * - ``dv/tb/pe/cb_pe_tb.sv``
      - ``cb_pe``
-     - index-memory and LUT model in the testbench, random tables and channel indices, tree walks with random forks, writes in the swap cycle
+     - index-memory and LUT model in the testbench, random tables and channel indices, tree walks with random forks, writes in the swap cycle. The f and g tables are those of the operation's depth, and the metric tables of all depths and the thresholds of all classes are compared with the image in every cycle.
    * - ``dv/tb/path/cb_path_sort_tb.sv``
      - ``cb_path_sort``
      - selection sort with ties to the lower index, candidates with many equal metrics, every list size
    * - ``dv/tb/dec/cb_dec_tb.sv``
      - ``cb_dec`` (plan, PE array and path unit)
-     - bit-exact model through DPI-C with the committed table images, on clean, noisy and noise-only codes, checkpoint thresholds, an unlisted RNTI, resets in mid-decode and random codes and list sizes. It times every fork step by node class and fails past 4 cycles.
+     - bit-exact model through DPI-C with the committed table images, on clean, noisy and noise-only codes, checkpoint thresholds, an unlisted RNTI, resets in mid-decode and random codes and list sizes. Many cases replace the metric tables with one slope per depth. The checkpoint cases give thresholds to the pair's own code class and 0 to every other class, so that reading the wrong class stops the decode at its first checkpoint, and the run fails if no case stops at a threshold. It times every fork step by node class and fails past 4 cycles.
 
 Core testbench
 --------------
 
 ``dv/tb/core/cb_core_tb.sv`` runs one ``cb_core`` through a sequence of pairs written by ``gen_core_cases.py``. A sequence mixes clean, noisy, noise-only, all-zero, saturated and random candidates over every level, DCI sizes on both sides of every rate-matching switch, PBCH, all list sizes, forced sets, unmapped sets and banks with random tables that make every LUT entry and threshold matter. The testbench models the LLR slot and table store ports with a fixed read latency and random grants, and applies random backpressure on the result. It compares every result field but the cycle count with the model, checks that each released snapshot is the one dispatched with the pair, and counts gather completions per slot. At the end it prints the pairs per code class, the cycle statistics and the worst full decode at N = 512, K = 164, L = 8, which fails the run when it exceeds ``CORE_BUDGET`` (1,500). Sequences that once failed are kept in ``dv/tests/cases/core_*.txt`` and run by ``make core-saved``.
+
+Each sequence also has a class phase. It decodes 21 noisy but decodable pairs of all nine code classes on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial, so a pair that kept the thresholds of the pair before it would differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
 
 Top-level testbench
 -------------------
