@@ -43,6 +43,8 @@ typedef struct {
   uint8_t payload[CBM_MAX_A];
   /* Best metric at each checkpoint test that ran, -1 where none ran (not in the record) */
   int checkpoint_metric[CBM_NUM_CHECKPOINTS];
+  /* Sum of M_d[|a|] over the rate-0 leaves of that path, for studies of other statistics */
+  int checkpoint_weight[CBM_NUM_CHECKPOINTS];
 } cbm_result_t;
 
 /* 1 when the image's CRC-32 matches */

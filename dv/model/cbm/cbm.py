@@ -29,6 +29,7 @@ class _Result(ctypes.Structure):
         ("leaves", ctypes.c_int),
         ("payload", ctypes.c_uint8 * MAX_A),
         ("checkpoint_metric", ctypes.c_int * 3),
+        ("checkpoint_weight", ctypes.c_int * 3),
     ]
 
 

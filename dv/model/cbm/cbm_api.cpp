@@ -40,14 +40,18 @@ void store(const cbm::PairResult &from, cbm_result_t *to) {
   to->metric = from.metric;
   to->leaves = from.leaves;
   std::memcpy(to->payload, from.payload.data(), CBM_MAX_A);
-  for (int k = 0; k < CBM_NUM_CHECKPOINTS; k++) to->checkpoint_metric[k] = from.checkpoint_metric[k];
+  for (int k = 0; k < CBM_NUM_CHECKPOINTS; k++) {
+    to->checkpoint_metric[k] = from.checkpoint_metric[k];
+    to->checkpoint_weight[k] = from.checkpoint_weight[k];
+  }
 }
 
 void clear(cbm_result_t *result, int status) {
   std::memset(result, 0, sizeof(*result));
   result->status = status;
   result->rnti_index = CBM_RNTI_NONE;
-  for (int k = 0; k < CBM_NUM_CHECKPOINTS; k++) result->checkpoint_metric[k] = -1;
+  for (int k = 0; k < CBM_NUM_CHECKPOINTS; k++)
+    result->checkpoint_metric[k] = result->checkpoint_weight[k] = -1;
 }
 
 }  // namespace

@@ -12,6 +12,7 @@ namespace {
 
 struct Path {
   int metric;
+  int frozen_weight;
   uint32_t crc;
   bool fail;
   uint8_t rnti_mask;
@@ -84,6 +85,7 @@ class ListDecoder {
   bool stopped_ = false;
   int leaves_ = 0;
   std::array<int, kNumCheckpoints> checkpoint_metric_{-1, -1, -1};
+  std::array<int, kNumCheckpoints> checkpoint_weight_{-1, -1, -1};
 };
 
 template <typename Apply>
@@ -119,6 +121,7 @@ void ListDecoder::decide(const Node &node) {
         uint8_t *beta = beta_at(path, level, offset);
         for (int i = 0; i < size; i++) {
           path.metric += penalty(depth, alpha[i], 0);
+          path.frozen_weight += reliability(depth, alpha[i]);
           beta[i] = 0;
         }
       }
@@ -251,13 +254,16 @@ bool ListDecoder::should_stop(const Node &node) {
 
   bool all_failed = true;
   int best = paths_[0].metric;
+  int weight = paths_[0].frozen_weight;
   for (const Path &path : paths_) {
     all_failed = all_failed && path.fail;
+    if (path.metric < best) weight = path.frozen_weight;
     best = std::min(best, path.metric);
   }
   if (all_failed) return true;
   if (node.checkpoint == 0) return false;
   checkpoint_metric_[node.checkpoint - 1] = best;
+  checkpoint_weight_[node.checkpoint - 1] = weight;
   return best > set_.term[code_.code_class][node.checkpoint - 1];
 }
 
@@ -321,6 +327,7 @@ PairResult ListDecoder::run() {
   descend(code_.n_log2, 0);
   result.leaves = leaves_;
   result.checkpoint_metric = checkpoint_metric_;
+  result.checkpoint_weight = checkpoint_weight_;
 
   if (stopped_) {
     result.status = kStatusEarlyTerm;

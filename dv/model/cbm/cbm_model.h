@@ -92,6 +92,7 @@ struct PairResult {
   int leaves = 0;
   std::array<uint8_t, kMaxA> payload{};
   std::array<int, kNumCheckpoints> checkpoint_metric{-1, -1, -1};
+  std::array<int, kNumCheckpoints> checkpoint_weight{-1, -1, -1};
 };
 
 struct PairConfig {
