@@ -64,7 +64,7 @@ struct Options {
 [[noreturn]] void usage(const std::string &problem) {
   std::fprintf(stderr, "cb_sweep: %s\n", problem.c_str());
   std::fprintf(stderr,
-               "usage: cb_sweep frames|accuracy|noise|calibrate [--al L,..] [--a A,..] [--pbch]\n"
+               "usage: cb_sweep frames|accuracy|noise|calibrate|study [--al L,..] [--a A,..] [--pbch]\n"
                "  [--mode 4,3] [--family ib|uniform] [--snr a:b:step | --snr x,y,..]\n"
                "  [--frames n] [--seed s] [--threads t] [--list l] [--rntis r] [--float]\n"
                "  [--margin m] [--images dir] [--output file] [--point AL/A/SNRs ..]\n");
@@ -525,18 +525,197 @@ int run_noise(const Options &options) {
 }
 
 
+// Smallest C that at most 0.1% of the sorted values exceed
+int quantile_999(const std::vector<int> &sorted) {
+  size_t count = sorted.size();
+  return sorted[(999 * count + 999) / 1000 - 1];
+}
+
+// Checkpoint values of one decode with every threshold off
+struct Trace {
+  bool correct = false;
+  int set = 0;
+  int leaves = 0;
+  int metric[3] = {-1, -1, -1};
+  int ratio[3] = {-1, -1, -1};
+};
+
+// Best metric relative to the rate-0 weight of its path, 256 for a metric equal to it
+int ratio_of(const cbm_result_t &result, int k) {
+  if (result.checkpoint_metric[k] < 0) return -1;
+  return 256 * result.checkpoint_metric[k] / std::max(1, result.checkpoint_weight[k]);
+}
+
+// Noise-only decodes against valid ones at each checkpoint, for two stop statistics
+int run_study(const Options &options) {
+  if (options.points.empty()) usage("study needs --point");
+  std::vector<sweep::Family> families = load_all(options);
+  size_t family_count = families.size();
+  std::vector<std::vector<uint8_t>> open_images(family_count);
+  for (size_t f = 0; f < family_count; f++) {
+    open_images[f] = families[f].images;
+    for (int s = 0; s < cbm::kNumSets; s++)
+      for (int c = 0; c < cbm::kNumClasses; c++)
+        for (int k = 0; k < 3; k++)
+          sweep::set_termination(&open_images[f][s * cbm::kImageBytes], c, k, kDisabled);
+  }
+
+  for (const Point &config : options.points) {
+    sweep::Code code;
+    if (!code_for(options, config.al, config.a_len, code, config.pbch)) continue;
+    double snr = config.snr.front();
+    sweep::CycleEstimate estimate = sweep::estimate_cycles(code, options.list_size);
+    std::printf("study: %s class %d, L=%d, %ld valid and %ld noise-only frames at %.2f dB\n",
+                config_name(code).c_str(), code.model.code_class, options.list_size,
+                options.frames, options.frames, snr);
+    std::printf("  cycle estimate at the checkpoints %d/%d/%d of %d (%.0f%%/%.0f%%/%.0f%%)\n",
+                estimate.checkpoint[0], estimate.checkpoint[1], estimate.checkpoint[2],
+                estimate.full, 100.0 * estimate.checkpoint[0] / estimate.full,
+                100.0 * estimate.checkpoint[1] / estimate.full,
+                100.0 * estimate.checkpoint[2] / estimate.full);
+
+    std::vector<Trace> valid(options.frames * family_count), noise(options.frames * family_count);
+    parallel(options.frames, options.threads, [&](long frame) {
+      sweep::Random random(sweep::mix_seed(options.seed ^ 0x7374756479ull,
+                                           1000 * config.al + code.a_len + (code.pbch ? 500 : 0),
+                                           static_cast<uint64_t>(std::llround(snr * 1000) + 100000),
+                                           frame));
+      std::vector<uint8_t> payload = random_payload(code, random);
+      int rnti = static_cast<int>(random.next() % options.rnti_count);
+      std::vector<int8_t> signal =
+          sweep::to_int8(sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random));
+      std::vector<int8_t> empty = sweep::to_int8(sweep::noise_llrs(code.model.e, snr, random));
+      int expected = code.pbch ? CBM_RNTI_NONE : rnti;
+      for (size_t f = 0; f < family_count; f++) {
+        for (int kind = 0; kind < 2; kind++) {
+          cbm_result_t result = decode_model(code, options, kind ? empty : signal,
+                                             open_images[f].data(), families[f].boundary);
+          Trace &trace = (kind ? noise : valid)[frame * family_count + f];
+          trace.correct = model_correct(result, payload, expected);
+          trace.set = result.set;
+          trace.leaves = result.leaves;
+          for (int k = 0; k < 3; k++) {
+            trace.metric[k] = result.checkpoint_metric[k];
+            trace.ratio[k] = ratio_of(result, k);
+          }
+        }
+      }
+    });
+
+    for (size_t f = 0; f < family_count; f++) {
+      // Thresholds at the 99.9% point of the correct decodes
+      int metric_limit[3], ratio_limit[3];
+      long correct = 0;
+      for (int k = 0; k < 3; k++) {
+        std::vector<int> metrics, ratios;
+        for (long frame = 0; frame < options.frames; frame++) {
+          const Trace &trace = valid[frame * family_count + f];
+          if (!trace.correct || trace.metric[k] < 0) continue;
+          metrics.push_back(trace.metric[k]);
+          ratios.push_back(trace.ratio[k]);
+        }
+        metric_limit[k] = ratio_limit[k] = kDisabled;
+        if (static_cast<int>(metrics.size()) < kMinSamples) continue;
+        std::sort(metrics.begin(), metrics.end());
+        std::sort(ratios.begin(), ratios.end());
+        metric_limit[k] = quantile_999(metrics);
+        ratio_limit[k] = quantile_999(ratios);
+      }
+      for (long frame = 0; frame < options.frames; frame++)
+        correct += valid[frame * family_count + f].correct ? 1 : 0;
+
+      // Noise-only cycles and correct decodes lost under each rule
+      for (int rule = 0; rule < 2; rule++) {
+        const int *limit = rule ? ratio_limit : metric_limit;
+        long cycles = 0, stops[3] = {0, 0, 0}, lost = 0;
+        std::vector<int> values[3];
+        for (long frame = 0; frame < options.frames; frame++) {
+          const Trace &trace = noise[frame * family_count + f];
+          int cost = sweep::cycles_at(estimate, trace.leaves);
+          for (int k = 0; k < 3; k++) {
+            int value = rule ? trace.ratio[k] : trace.metric[k];
+            if (value < 0) continue;
+            values[k].push_back(value);
+            if (value > limit[k] && estimate.checkpoint[k] < cost) {
+              cost = estimate.checkpoint[k];
+              stops[k]++;
+              break;
+            }
+          }
+          cycles += cost;
+          const Trace &good = valid[frame * family_count + f];
+          if (!good.correct) continue;
+          for (int k = 0; k < 3; k++) {
+            int value = rule ? good.ratio[k] : good.metric[k];
+            if (value >= 0 && value > limit[k]) {
+              lost++;
+              break;
+            }
+          }
+        }
+        std::printf("  %s %-6s limits %d/%d/%d, noise 10/50/90%% %s | %s | %s\n",
+                    families[f].name.c_str(), rule ? "ratio" : "metric", limit[0], limit[1],
+                    limit[2], percentiles(values[0]).c_str(), percentiles(values[1]).c_str(),
+                    percentiles(values[2]).c_str());
+        std::printf("  %s %-6s noise stops %ld/%ld/%ld, cycles %.1f%%, correct decodes lost "
+                    "%ld of %ld\n",
+                    families[f].name.c_str(), rule ? "ratio" : "metric", stops[0], stops[1],
+                    stops[2], 100.0 * cycles / options.frames / estimate.full, lost, correct);
+      }
+
+      // Lowest set below which at most 0.1% of the correct decodes fall
+      std::vector<long> valid_sets(cbm::kNumSets, 0), noise_sets(cbm::kNumSets, 0);
+      for (long frame = 0; frame < options.frames; frame++) {
+        const Trace &trace = valid[frame * family_count + f];
+        if (trace.correct) valid_sets[trace.set]++;
+        noise_sets[noise[frame * family_count + f].set]++;
+      }
+      int floor = 0;
+      long below = 0;
+      while (floor + 1 < cbm::kNumSets && 1000 * (below + valid_sets[floor]) <= correct)
+        below += valid_sets[floor++];
+      std::string valid_text, noise_text;
+      for (int set = 0; set < cbm::kNumSets; set++) {
+        valid_text += " " + std::to_string(valid_sets[set]);
+        noise_text += " " + std::to_string(noise_sets[set]);
+      }
+      std::printf("  %s sets of correct decodes%s\n", families[f].name.c_str(), valid_text.c_str());
+      std::printf("  %s sets of noise-only decodes%s\n", families[f].name.c_str(), noise_text.c_str());
+
+      // Stop at the first checkpoint below that set, else by the metric limits
+      long cycles = 0, floored = 0;
+      for (long frame = 0; frame < options.frames; frame++) {
+        const Trace &trace = noise[frame * family_count + f];
+        int cost = sweep::cycles_at(estimate, trace.leaves);
+        if (trace.set < floor && trace.metric[0] >= 0) {
+          cost = std::min(cost, estimate.checkpoint[0]);
+          floored++;
+        } else {
+          for (int k = 0; k < 3; k++) {
+            if (trace.metric[k] >= 0 && trace.metric[k] > metric_limit[k]) {
+              cost = std::min(cost, estimate.checkpoint[k]);
+              break;
+            }
+          }
+        }
+        cycles += cost;
+      }
+      std::printf("  %s set floor %d (%ld correct decodes below it), noise stops below it %ld, "
+                  "cycles with the metric limits %.1f%%\n",
+                  families[f].name.c_str(), floor, below, floored,
+                  100.0 * cycles / options.frames / estimate.full);
+    }
+    std::fflush(stdout);
+  }
+  return 0;
+}
+
 // Outcome of one calibration frame for one family
 struct Outcome {
   bool correct = false;
   int set = 0;
   int metric[3] = {-1, -1, -1};
 };
-
-// Smallest C that at most 0.1% of the sorted values exceed
-int quantile_999(const std::vector<int> &sorted) {
-  size_t count = sorted.size();
-  return sorted[(999 * count + 999) / 1000 - 1];
-}
 
 int run_calibrate(const Options &options) {
   if (options.points.empty()) usage("calibrate needs --point");
@@ -696,5 +875,6 @@ int main(int argc, char **argv) {
   if (options.command == "accuracy") return run_accuracy(options);
   if (options.command == "noise") return run_noise(options);
   if (options.command == "calibrate") return run_calibrate(options);
+  if (options.command == "study") return run_study(options);
   usage("unknown command " + options.command);
 }
