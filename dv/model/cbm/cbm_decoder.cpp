@@ -56,16 +56,9 @@ class ListDecoder {
     return set_.metric[depth][clamp(magnitude_of(index))];
   }
 
-  uint8_t f(int depth, uint8_t a, uint8_t b) const {
-    int sign = sign_of(a) ^ sign_of(b);
-    int magnitude = clamp(set_.f[depth][magnitude_of(a)][magnitude_of(b)]);
-    return static_cast<uint8_t>((sign << 3) | magnitude);
-  }
+  uint8_t f(int depth, uint8_t a, uint8_t b) const { return set_.f_index[depth][a << 4 | b]; }
   uint8_t g(int depth, uint8_t a, uint8_t b, int bit) const {
-    int agree = ((sign_of(a) ^ bit) == sign_of(b)) ? 1 : 0;
-    uint8_t entry = set_.g[depth][agree][magnitude_of(a)][magnitude_of(b)];
-    int sign = sign_of(b) ^ sign_of(entry);
-    return static_cast<uint8_t>((sign << 3) | clamp(magnitude_of(entry)));
+    return set_.g_index[depth][bit][a << 4 | b];
   }
 
   void descend(int level, int offset);

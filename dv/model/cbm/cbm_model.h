@@ -83,6 +83,10 @@ struct TableSet {
   uint16_t term[kNumClasses][kNumCheckpoints] = {};
   uint8_t f[kMaxDepth + 1][8][8] = {};
   uint8_t g[kMaxDepth + 1][2][8][8] = {};
+
+  // Whole f and g results by (a << 4 | b), built from the tables above
+  uint8_t f_index[kMaxDepth + 1][256] = {};
+  uint8_t g_index[kMaxDepth + 1][2][256] = {};
 };
 
 struct PairResult {

@@ -59,6 +59,24 @@ void parse_image(const uint8_t *image, TableSet &set) {
     }
   }
 
+  // Full-index lookups, clamped in 3-bit mode
+  auto clamp = [&set](int magnitude) { return set.mode3 && magnitude > 3 ? 3 : magnitude; };
+  for (int d = 1; d <= kMaxDepth; d++) {
+    for (int a = 0; a < 16; a++) {
+      for (int b = 0; b < 16; b++) {
+        int sign_a = a >> 3, sign_b = b >> 3;
+        set.f_index[d][a << 4 | b] =
+            static_cast<uint8_t>((sign_a ^ sign_b) << 3 | clamp(set.f[d][a & 7][b & 7]));
+        for (int bit = 0; bit < 2; bit++) {
+          int agree = (sign_a ^ bit) == sign_b ? 1 : 0;
+          int entry = set.g[d][agree][a & 7][b & 7];
+          set.g_index[d][bit][a << 4 | b] =
+              static_cast<uint8_t>((sign_b ^ (entry >> 3)) << 3 | clamp(entry & 7));
+        }
+      }
+    }
+  }
+
   // Tail block: metric tables, then thresholds by class
   int tail = kTailBeat * kBeatBits;
   for (int d = 1; d <= kMaxDepth; d++)
