@@ -23,7 +23,7 @@ SWEEP_ACCURACY_POINTS := 2/12/-4.5:4:0.5 2/140/3.5:10:0.5 4/12/-7.5:2:0.5 \
 SWEEP_NOISE_POINTS := 2/12/-3.35 2/140/4.71 4/12/-6.51 4/140/0.62 8/12/-9.63 8/140/-2.63
 
 # Calibration codes by class, each from below its 1% point up to the top set
-SWEEP_CALIBRATION_FRAMES ?= 1000
+SWEEP_CALIBRATION_FRAMES ?= 800
 SWEEP_CALIBRATION_LISTS ?= 2,8
 sweep_range = $(1)/$(2)/$(3):10:0.5
 SWEEP_CALIBRATION_POINTS := \
@@ -44,7 +44,7 @@ $(SWEEP): $(SWEEP_SOURCES) $(SWEEP_HEADERS)
 	g++ -O2 -std=c++17 -Wall -Wextra -Werror -I$(SWEEP_DIR) -I$(CBM_DIR) -Idv/model/float \
 	  -o $@ $(SWEEP_SOURCES) -lpthread
 
-.PHONY: sweep-smoke sweep-accuracy sweep-noise sweep-falsealarm sweep-calibrate
+.PHONY: sweep-smoke sweep-accuracy sweep-noise sweep-falsealarm sweep-calibrate sweep-study
 
 # Encoder against the generator, then short runs of every sweep, about 30 s
 sweep-smoke: $(SWEEP)
@@ -72,6 +72,13 @@ sweep-noise: $(SWEEP)
 sweep-falsealarm: $(SWEEP)
 	@echo "sweep: false alarms, $(SWEEP_ALARM_FRAMES) noise-only frames per code"
 	$(SWEEP) noise $(SWEEP_OPTIONS) --frames $(SWEEP_ALARM_FRAMES) --rntis 8 --float \
+	  $(addprefix --point ,$(SWEEP_NOISE_POINTS))
+
+# Valid against noise-only decodes at each checkpoint, with every threshold off
+SWEEP_STUDY_FRAMES ?= 20000
+sweep-study: $(SWEEP)
+	@echo "sweep: checkpoint statistics, $(SWEEP_STUDY_FRAMES) valid and noise-only frames per code"
+	$(SWEEP) study $(SWEEP_OPTIONS) --family uniform,ib --frames $(SWEEP_STUDY_FRAMES) --rntis 8 \
 	  $(addprefix --point ,$(SWEEP_NOISE_POINTS))
 
 # Thresholds of every family, set and class, then the table images that carry them
