@@ -834,6 +834,7 @@ int run_calibrate(const Options &options) {
     std::fprintf(stderr, "cb_sweep: cannot write %s\n", options.output.c_str());
     return 2;
   }
+  if (output) std::fprintf(output, "# FAMILY SET CLASS C1 C2 C3, written by cb_sweep calibrate\n");
   for (size_t f = 0; f < family_count; f++) {
     std::printf("calibrate: %s thresholds, 99.9%% point of at least %d correct decodes per list\n",
                 families[f].name.c_str(), kMinSamples);
