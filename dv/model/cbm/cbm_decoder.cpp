@@ -12,6 +12,7 @@ namespace {
 
 struct Path {
   int metric;
+  int frozen_weight;
   uint32_t crc;
   bool fail;
   uint8_t rnti_mask;
@@ -55,16 +56,9 @@ class ListDecoder {
     return set_.metric[depth][clamp(magnitude_of(index))];
   }
 
-  uint8_t f(int depth, uint8_t a, uint8_t b) const {
-    int sign = sign_of(a) ^ sign_of(b);
-    int magnitude = clamp(set_.f[depth][magnitude_of(a)][magnitude_of(b)]);
-    return static_cast<uint8_t>((sign << 3) | magnitude);
-  }
+  uint8_t f(int depth, uint8_t a, uint8_t b) const { return set_.f_index[depth][a << 4 | b]; }
   uint8_t g(int depth, uint8_t a, uint8_t b, int bit) const {
-    int agree = ((sign_of(a) ^ bit) == sign_of(b)) ? 1 : 0;
-    uint8_t entry = set_.g[depth][agree][magnitude_of(a)][magnitude_of(b)];
-    int sign = sign_of(b) ^ sign_of(entry);
-    return static_cast<uint8_t>((sign << 3) | clamp(magnitude_of(entry)));
+    return set_.g_index[depth][bit][a << 4 | b];
   }
 
   void descend(int level, int offset);
@@ -84,6 +78,7 @@ class ListDecoder {
   bool stopped_ = false;
   int leaves_ = 0;
   std::array<int, kNumCheckpoints> checkpoint_metric_{-1, -1, -1};
+  std::array<int, kNumCheckpoints> checkpoint_weight_{-1, -1, -1};
 };
 
 template <typename Apply>
@@ -119,6 +114,7 @@ void ListDecoder::decide(const Node &node) {
         uint8_t *beta = beta_at(path, level, offset);
         for (int i = 0; i < size; i++) {
           path.metric += penalty(depth, alpha[i], 0);
+          path.frozen_weight += reliability(depth, alpha[i]);
           beta[i] = 0;
         }
       }
@@ -251,13 +247,16 @@ bool ListDecoder::should_stop(const Node &node) {
 
   bool all_failed = true;
   int best = paths_[0].metric;
+  int weight = paths_[0].frozen_weight;
   for (const Path &path : paths_) {
     all_failed = all_failed && path.fail;
+    if (path.metric < best) weight = path.frozen_weight;
     best = std::min(best, path.metric);
   }
   if (all_failed) return true;
   if (node.checkpoint == 0) return false;
   checkpoint_metric_[node.checkpoint - 1] = best;
+  checkpoint_weight_[node.checkpoint - 1] = weight;
   return best > set_.term[code_.code_class][node.checkpoint - 1];
 }
 
@@ -321,6 +320,7 @@ PairResult ListDecoder::run() {
   descend(code_.n_log2, 0);
   result.leaves = leaves_;
   result.checkpoint_metric = checkpoint_metric_;
+  result.checkpoint_weight = checkpoint_weight_;
 
   if (stopped_) {
     result.status = kStatusEarlyTerm;
