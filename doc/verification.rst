@@ -309,7 +309,7 @@ Make targets
      - the top-level CI sets of both builds
      - yes
    * - ``test-cb-regs``
-     - compiles the register header with every warning as an error and checks the image layout (no overlap, tail block ending at bit 864, CRC word clear), field access and code classes against the interface specification and the decoder algorithm document
+     - compiles the register header with every warning as an error, checks the image layout (no overlap, tail block ending at bit 864, CRC word clear), field access and code classes against the interface specification and the decoder algorithm document, and reads every field of the committed images through the header, comparing each with the table generator's image reader
      - yes
    * - ``sweep-smoke``
      - short runs of the model sweeps

@@ -44,11 +44,66 @@ static unsigned popcount(uint32_t value)
   return count;
 }
 
-int main(void)
+/* Print every field of an image file through the header's offsets */
+static int dump_image(const char *path)
+{
+  uint8_t image[CB_IMG_BYTES];
+  FILE *file = fopen(path, "rb");
+  if (file == NULL || fread(image, 1, sizeof image, file) != sizeof image) {
+    printf("cb_regs_check: error: cannot read %s\n", path);
+    if (file != NULL) fclose(file);
+    return 1;
+  }
+  fclose(file);
+  printf("mode %u\n", (unsigned)cb_img_get(image, CB_IMG_MODE_BIT, 1u));
+  for (unsigned t = 1; t <= CB_IMG_THRESHOLDS; t++) {
+    printf("threshold %u %u\n", t, (unsigned)cb_img_get(image, CB_IMG_THRESH_BIT(t), CB_IMG_THRESH_W));
+  }
+  for (unsigned d = 1; d <= CB_IMG_DEPTHS; d++) {
+    for (unsigned a = 0; a < 8; a++) {
+      for (unsigned b = 0; b < 8; b++) {
+        printf("f %u %u %u %u\n", d, a, b, (unsigned)cb_img_get(image, CB_IMG_F_BIT(d, a, b), CB_IMG_F_W));
+        for (unsigned agree = 0; agree < 2; agree++) {
+          printf("g %u %u %u %u %u\n", d, agree, a, b,
+                 (unsigned)cb_img_get(image, CB_IMG_G_BIT(d, agree, a, b), CB_IMG_G_W));
+        }
+      }
+    }
+    for (unsigned m = 0; m < CB_IMG_METRICS; m++) {
+      printf("metric %u %u %u\n", d, m, (unsigned)cb_img_get(image, CB_IMG_METRIC_BIT(d, m), CB_IMG_METRIC_W));
+    }
+  }
+  for (unsigned c = 0; c < CB_CODE_CLASSES; c++) {
+    for (unsigned k = 1; k <= CB_CHECKPOINTS; k++) {
+      printf("termination %u %u %u\n", c, k, (unsigned)cb_img_get(image, CB_IMG_ET_BIT(c, k), CB_IMG_ET_W));
+    }
+  }
+  printf("crc %u\n", (unsigned)cb_img_get(image, CB_IMG_CRC_BYTE * 8u, 32u));
+  return 0;
+}
+
+static void dump_classes(void)
+{
+  for (unsigned n = 7; n <= 9; n++) {
+    for (unsigned k = 1; k <= 164; k++) printf("class %u %u %u\n", n, k, cb_code_class(n, k));
+  }
+}
+
+int main(int argc, char **argv)
 {
   unsigned field = 1;
   unsigned last_tail_bit = 0;
   uint8_t image[CB_IMG_BYTES];
+
+  if (argc == 3 && strcmp(argv[1], "--dump") == 0) return dump_image(argv[2]);
+  if (argc == 2 && strcmp(argv[1], "--classes") == 0) {
+    dump_classes();
+    return 0;
+  }
+  if (argc != 1) {
+    printf("usage: cb_regs_check [--dump IMAGE | --classes]\n");
+    return 2;
+  }
 
   /* Lay out every image field once */
   printf("cb_regs_check: image layout\n");

@@ -20,13 +20,14 @@ test-cb-csr-small:
 
 TESTS += test-cb-regs
 
-# The register header must compile cleanly and match the register map and image format
+# The register header must compile cleanly and read the committed images as the table generator does
 test-cb-regs:
 	@echo "test: register header"
 	@mkdir -p $(BUILD_DIR)/regs
 	gcc -std=c99 -O1 -Wall -Wextra -Wpedantic -Werror -Isw -o $(BUILD_DIR)/regs/cb_regs_check \
 	  $(PERIPH_TB)/cb_regs_check.c
 	$(BUILD_DIR)/regs/cb_regs_check
+	$(PYTHON) $(PERIPH_TB)/cb_regs_images.py $(BUILD_DIR)/regs/cb_regs_check tables/images
 
 TESTS += test-cb-llr-in-large test-cb-llr-in-small
 
