@@ -13,7 +13,6 @@ module cb_dec_tb;
   localparam int UnlistedRnti = -2;
   localparam int unsigned TailByte = 16 * TailFirstRow;
   localparam int unsigned ThresholdByte = TailByte + TailThresholdBase / 8;
-  localparam int unsigned NoStop = 16'hffff;
 
   import "DPI-C" function void dec_model_image_byte(
     input int index,
@@ -227,11 +226,9 @@ module cb_dec_tb;
     end
     // Set the pair's checkpoint thresholds to scale, 2 scale and 4 scale. Every other class
     // stops at any nonzero metric, so a pair that reads the wrong class ends at checkpoint 1.
-    for (int c = 0; c < NumCodeClasses; c++) begin
-      for (int k = 1; k <= NumCheckpoints; k++) begin
-        if (stop_scale == 0) begin
-          put_threshold(c, k, NoStop);
-        end else begin
+    if (stop_scale != 0) begin
+      for (int c = 0; c < NumCodeClasses; c++) begin
+        for (int k = 1; k <= NumCheckpoints; k++) begin
           put_threshold(c, k, (c == code_class) ? (stop_scale << (k - 1)) : 0);
         end
       end
