@@ -44,10 +44,15 @@ Unit tree
      - ring indices, record bursts on the AXI4 write channels, job-done and threshold events
      - eight 256-bit records in registers
      - 1
+   * - ``cb_core_slice``
+     - ``core/cb_core_slice.sv``
+     - drain states, clock gate, wake acknowledgement, output masks
+     - none
+     - ``NUM_CORES``
    * - ``cb_core``
      - ``core/cb_core.sv``
-     - pair hand-over, front-end and decoder sequencing, result register
-     - one pair descriptor, one result
+     - pair hand-over, front-end and decoder sequencing, kills, result register
+     - one pair descriptor, one result, one aborted result
      - ``NUM_CORES``
    * - ``cb_rrec``
      - ``front/cb_rrec.sv``
@@ -121,7 +126,62 @@ A pair passes through the block in the following steps.
 Register block
 --------------
 
-``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. A write is performed at the earliest in the cycle after both halves are accepted, so ``arready`` stays low while both halves are held, to keep reads behind every accepted write. A read accepted in the same cycle as the second half of a write is performed first, as the interface specification requires. An access whose address bits 1 and 0 are not zero is not performed and gets SLVERR. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
+``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. A write is performed at the earliest in the cycle after both halves are accepted, so ``arready`` stays low while both halves are held, to keep reads behind every accepted write. A read accepted in the same cycle as the second half of a write is performed first, as the interface specification requires. An access whose address bits 1 and 0 are not zero is not performed and gets SLVERR.
+
+Command pulses leave the block in the cycle the write is performed, with their data taken straight from the held write word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - pulse on
+     - data
+   * - ``stage_we_o``
+     - a staging write that gets OKAY
+     - ``stage_word_o``, ``stage_wdata_o`` (bit 31 of ``JOB_DEADLINE`` cleared)
+   * - ``doorbell_o``
+     - a ``DOORBELL`` write with all strobes set
+     - none
+   * - ``abort_o``
+     - an ``ABORT`` write with all strobes set
+     - ``abort_tag_o``, bits 15 to 0 of the write
+   * - ``owed_clear_o``
+     - an ``OWED_CLEAR`` write with all strobes set
+     - none
+   * - ``load_start_o``, ``commit_o``, ``ring_reset_o``
+     - an accepted ``TBL_LOAD``, ``TBL_COMMIT`` or ``RING_SIZE`` write
+     - ``load_set_o``, ``commit_mask_o``
+
+The scheduler answers a doorbell with ``doorbell_done_i`` and a result on ``doorbell_result_i``, which the block copies into ``JOB_STATUS`` bits 2 to 0. Every result other than 1 raises ``DOORBELL_REFUSED`` and the SLVERR response, and sets one ``ERR_DETAIL`` bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - meaning
+     - ``ERR_DETAIL`` bit
+   * - 1
+     - accepted
+     - none
+   * - 2
+     - queue full
+     - 5
+   * - 3
+     - header out of range
+     - 6
+   * - 4
+     - job tag live
+     - 9
+   * - 5
+     - fill tag owed
+     - 10
+   * - 6
+     - staging write rejected
+     - 8
+
+``doorbell_stage_err_o`` is set by any write into the staging window that gets SLVERR, including a partial or misaligned one. It is cleared when a doorbell result comes back, accepted or refused, and not when the doorbell is performed. Because no write is performed while a doorbell waits, the level is stable over the whole check, and the scheduler may sample it in any cycle of it. A ``DOORBELL`` write with a partial strobe is not a doorbell and leaves the level set.
+
+``CORE_STATUS`` is built from ``core_busy_i`` and ``core_state_i`` without a register stage. Bits 11 to 8 decode the offline state (2) of each core, and bits 23 to 16 carry the raw states. ``STATUS`` bit 11 is ``owed_nonempty_i``. ``CORE_ONLINE`` resets to ``NUM_CORES`` ones and drives ``core_online_o`` directly.
 
 LLR ingest
 ----------
@@ -149,12 +209,24 @@ The store port gives an image beat priority over core reads, and grants core rea
 Record writer
 -------------
 
-``cb_out`` buffers up to eight records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. The burst size is the smallest of the buffered records, the records up to the first job end, the ring space below ``RING_RD``, the records to the end of the ring and the records to the next 4 KB boundary. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
+``cb_out`` buffers up to eight records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. The burst size is the smallest of the buffered records, the records up to the first job end, the free ring entries (``2^RING_SIZE`` less the issue index minus ``RING_RD``), the records to the end of the ring and the records to the next 4 KB boundary. Because the free entries are one term of that minimum, a burst is shortened to the space that is left rather than waiting for room for all buffered records, so a ring with one free entry always takes the next record and the unread count can reach ``RING_THRESH``. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
 
 Decoder core
 ------------
 
 A core holds one pair in its front end and one in its decoder. The front end, the plan, the channel memory and the table copy have an active half, read by the decoder, and an idle half, written for the next pair. The ``swap`` pulse exchanges them. A no-table pair swaps as well, so that its plan leaves the idle half, but it goes straight to the result register. The result register is released by the reorder buffer in the cycle it is valid, and the same handshake returns the pair's snapshot to the reference counts.
+
+Kill
+   ``kill_mask_i`` holds one bit per reorder index, and the core compares it with the reorder index of its front-end pair and of its decoder pair. Both compares are registered, so a kill takes effect one cycle after its bit rises. A pair whose result is already in the result register keeps it, and so does a decode that finishes in the cycle the registered kill arrives.
+
+   A killed decoder pair ends through ``abort_i`` of the sequencer, which leaves the walk the same way an early stop does (``StDone``, payload cleared, operations, forks and sorts dropped) but reports status aborted with metric 0. The result then takes the normal path, with set 0 and the cycle count reached so far.
+
+   A killed front-end pair stops its gather and table requests at once. ``cb_rrec`` counts the gather reads it was granted, drops their responses as they arrive and, if the gather was still open, signals ``gather_done_o`` once the last of them is back. ``cb_quant`` waits for its table reads and row reads in the same way and returns to ``StIdle`` without a done. The pair then retires into a second result register beside the first, which carries the aborted status, the reorder index and the generation, so that a long decode of the other pair never holds it back. Whichever register is offered first stays on the port until it is taken, and the release of the snapshot goes with it as usual. The channel and table-copy halves written by the killed pair are idle halves. The table-copy tag is valid only once all 56 rows have arrived, so a partial copy is fetched again by the next pair.
+
+   ``cb_plan`` cannot stop a build, so a plan requested by a killed pair is finished and then dropped with ``drop_i`` (``StReady`` back to ``StFree`` without a swap). The front end takes the next pair as soon as the killed one retires, and its plan request waits until the drop. A request that the plan never took is withdrawn instead.
+
+Drain and clock gate
+   ``cb_core_slice`` wraps ``cb_core`` with the drain state machine (``StOnline``, ``StDraining``, ``StOffline``, ``StWaking``, in the encoding of ``CORE_STATUS``) and a ``cb_clock_gate`` on ``clk_i``. The core runs on the gated clock. Pairs reach it only while the state is online, and ``pair_ready_o`` is low in every other state. A draining core closes its gate only in a cycle in which it holds no pair and its request, gather-done, result and release outputs are all low, because a gate closed during a hand-over would freeze the handshake with its valid high. While offline or waking, the outputs and the kill mask are masked. A wake-up opens the gate at once, and the core becomes online only when ``wake_ack_q``, a register on the gated clock that samples the waking state, has seen a clock edge. Waking therefore takes two cycles, and a bit cleared meanwhile is acted on after the core is back online.
 
 Rate recovery
    ``cb_rrec`` issues one gather request a cycle while granted. Each returned beat is registered, then its up to 16 LLRs are rotated into the 16 lanes of the d-domain store (32 rows of 16 values, which a beat touches in at most two rows), the old values are read, and the sums are written in the next cycle. Two consecutive beats never touch the same value because N is at least 32, so the write of one beat overlaps the read of the next. Positions that no LLR reached read as 0 (puncturing) or +511 (shortening). The readout returns one row of 32 values in the d domain a cycle, selected from the store by a constant table per N and row that is built at elaboration from the sub-block pattern.
@@ -196,7 +268,7 @@ Reset and clock
 
 ``rst_ni`` is asserted asynchronously and released through ``cb_reset_sync``, two flip-flops on ``clk_i``, and the synchronized reset goes to every unit. Every control register has an asynchronous reset, while memories and data registers that are qualified by a reset valid bit have none. After the release, ``cb_csr`` raises its ready signals one cycle later and ``cb_llr_in`` raises ``tready`` one cycle later, and ``cb_tbl`` and ``cb_out`` start no transfer until they are asked to. The SDC declares ``rst_ni`` a false path, because it feeds only the synchronizer.
 
-The block has one clock and no gated clocks. The clock-gate wrapper ``cb_clock_gate`` exists in ``rtl/common`` but is not instantiated.
+The block has one clock. Each core slice gates it for its own core through ``cb_clock_gate``, whose synthesis view is the ASAP7 clock-gate cell. A reset opens every gate, and the drain state and the gate enable are registers on the free clock. The test enable of the gate is tied low.
 
 Timing and area
 ---------------

@@ -52,7 +52,10 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - reference pair list from the rules for invalid pairs, fake cores with different latencies so that results finish out of order, header and full refusals, back-to-back jobs
    * - ``dv/tb/periph/cb_out_tb.sv``
      - ``cb_out``
-     - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst
+     - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst. A directed case runs a ring of 16 with ``RING_THRESH`` 12 and nine records unread, where the next eight must leave as a burst of 7, and every phase fails when a buffered record waits 12 cycles while the ring has a free entry and nothing is outstanding.
+   * - ``dv/tb/periph/cb_csr_tb.sv``
+     - ``cb_csr``, 4 cores and 1 core
+     - register values from the register map, a scheduler model that answers doorbells by the refusal order of the interface specification, every ``CORE_STATUS`` state, ``OWED_CLEAR`` and ``ABORT`` pulses counted against the writes, the reserved ``JOB_DEADLINE`` bit, every doorbell result, staging writes lost to a full queue followed by a doorbell that must be refused with result 6, and a reset while a doorbell waits.
    * - ``dv/tb/plan/cb_plan_tb.sv``
      - ``cb_plan``
      - reference plans of every valid code from ``plan_ref.py``, which is checked against the frame generator first, offered in random order with repeats that hit the held halves, reset during a build. The code class of every plan is compared, and every class must occur.
@@ -73,6 +76,10 @@ Core testbench
 --------------
 
 ``dv/tb/core/cb_core_tb.sv`` runs one ``cb_core`` through a sequence of pairs written by ``gen_core_cases.py``. A sequence mixes clean, noisy, noise-only, all-zero, saturated and random candidates over every level, DCI sizes on both sides of every rate-matching switch, PBCH, all list sizes, forced sets, unmapped sets and banks with random tables that make every LUT entry and threshold matter. The testbench models the LLR slot and table store ports with a fixed read latency and random grants, and applies random backpressure on the result. It compares every result field but the cycle count with the model, checks that each released snapshot is the one dispatched with the pair, and counts gather completions per slot. At the end it prints the pairs per code class, the cycle statistics and the worst full decode at N = 512, K = 164, L = 8, which fails the run when it exceeds ``CORE_BUDGET`` (1,500). Sequences that once failed are kept in ``dv/tests/cases/core_*.txt`` and run by ``make core-saved``.
+
+With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of the pairs through ``kill_mask_i``. A killed pair gets its bit at a random cycle up to 80 or up to 1,500 cycles after dispatch, in the cycle in which its decode hands over the result (``path_done``), or in a cycle in which its result is offered. The bit stays high until the pair's result is taken, as the scheduler holds it, and stray bits come and go on reorder indices that the core does not hold. Results may then arrive out of order, so each one is matched to its pair by the reorder index. An aborted result must have status 5, RNTI index 0xF, RNTI value, metric, set and payload 0, the generation of the pair's snapshot, a cycle count of 0 if the pair never reached the decoder and no more than the cycles since its decode started otherwise, and it must be offered within 32 cycles of the kill. A killed pair may instead report its normal result, compared with the model, only if that result reached the result register at most two cycles after the kill. Every result must come with exactly one snapshot release in the same cycle, and each pair's gather must close exactly once before the next pair is taken. Every pair that is not killed is compared with the model as before. The run fails unless front-end aborts, decoder aborts and normal results of killed pairs all occur.
+
+``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.f`` defines ``CB_TB_SLICE``). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
 Each sequence also has a class phase. It decodes 21 noisy but decodable pairs of all nine code classes on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial, so a pair that kept the thresholds of the pair before it would differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
 
@@ -239,13 +246,11 @@ Mutants
    * - outcome
      - rows
    * - killed
-     - 25
+     - 26, of which m15 (abort pulse of ``cb_csr``) was run alone with ``test-cb-csr-small`` after the others
    * - proved equivalent by eqy
      - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``)
    * - waived
      - m26 (both arms of the 3-bit metric clamp select the same entry at magnitude 3, and eqy did not finish on the whole path unit), m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read)
-   * - survived, known issue
-     - m15 (abort pulse of ``cb_csr``, which has no consumer until job abort is built)
 
 Make targets
 ------------
@@ -285,7 +290,7 @@ Make targets
    * - ``tables-check``
      - images regenerate identically, layout, CRC-32 and decoding through the committed sets
      - yes
-   * - ``test-cb-fifo``, ``test-cb-ram``, ``test-cb-out``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-dec``
+   * - ``test-cb-fifo``, ``test-cb-ram``, ``test-cb-out``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-dec``
      - the unit testbenches
      - yes
    * - ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large``, ``test-fv-tbl``
@@ -294,11 +299,17 @@ Make targets
    * - ``core-test``, ``core-saved``
      - the core testbench on a sequence of about 300 pairs (``CORE_PAIRS``) and on the saved sequences
      - yes
+   * - ``core-kill``, ``core-slice``
+     - the same sequence with 35 % of the pairs killed, and through the core slice with drains, wake-ups and resets
+     - yes
    * - ``core-agree-smoke``
      - the core testbench on 50 AWGN frames at each of the 12 accuracy points
      - yes
    * - ``top-test``, ``top-large-test``
      - the top-level CI sets of both builds
+     - yes
+   * - ``test-cb-regs``
+     - compiles the register header with every warning as an error and checks the image layout (no overlap, tail block ending at bit 864, CRC word clear), field access and code classes against the interface specification and the decoder algorithm document
      - yes
    * - ``sweep-smoke``
      - short runs of the model sweeps
@@ -511,7 +522,8 @@ The coverage, mutant and large-build throughput figures above were measured befo
 Not yet verified
 ----------------
 
-* Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* Job abort and slot deadlines are not built, and nothing drives the core drain yet. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur at the top level, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* The kill inside a core and the drain and clock gate of a core slice are tested only in the core testbench. Until ``cb_top`` instantiates ``cb_core_slice`` and drives its kill mask and online bit, the top-level tests run neither, and the kill mask of ``cb_core`` is left open there (it defaults to no kill). The gated clock has been simulated only with the behavioural model of ``cb_clock_gate``, and no synthesis, timing or equivalence run covers the gate cell.
 * The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.

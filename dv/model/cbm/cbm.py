@@ -28,6 +28,8 @@ class _Result(ctypes.Structure):
         ("set", ctypes.c_int),
         ("leaves", ctypes.c_int),
         ("payload", ctypes.c_uint8 * MAX_A),
+        ("checkpoint_metric", ctypes.c_int * 3),
+        ("checkpoint_weight", ctypes.c_int * 3),
     ]
 
 
@@ -58,6 +60,7 @@ class Result:
     set: int
     leaves: int
     payload: np.ndarray
+    checkpoint_metric: tuple
 
     @property
     def status_name(self):
@@ -86,6 +89,7 @@ def library():
     if _library is None:
         _library = ctypes.CDLL(str(os.environ.get("CBM_LIB") or build_library()))
         _library.cbm_code_params.argtypes = [ctypes.c_int] * 3 + [ctypes.c_void_p] * 4
+        _library.cbm_code_class.argtypes = [ctypes.c_int] * 3
         _library.cbm_rate_recover.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 3 + [ctypes.c_void_p]
         _library.cbm_quantize.argtypes = [ctypes.c_char_p, ctypes.c_int]
         _library.cbm_image_check.argtypes = [ctypes.c_char_p]
@@ -118,7 +122,8 @@ def _rntis(rntis):
 
 def _result(raw):
     return Result(raw.status, raw.rnti_index, raw.metric, raw.set, raw.leaves,
-                  np.frombuffer(bytes(raw.payload), dtype=np.uint8).copy())
+                  np.frombuffer(bytes(raw.payload), dtype=np.uint8).copy(),
+                  tuple(raw.checkpoint_metric))
 
 
 def code_params(a, al, pbch=False):
@@ -128,7 +133,14 @@ def code_params(a, al, pbch=False):
                                  ctypes.byref(k), frozen.ctypes.data) != 0:
         return None
     n = 1 << n_log2.value
-    return {"N": n, "mode": MODES[mode.value], "K": k.value, "frozen": frozen[:n].astype(bool)}
+    return {"N": n, "mode": MODES[mode.value], "K": k.value, "frozen": frozen[:n].astype(bool),
+            "class": library().cbm_code_class(a, int(pbch), al)}
+
+
+def code_class(a, al, pbch=False):
+    """Code class of a pair, None when the pair is invalid"""
+    value = library().cbm_code_class(a, int(pbch), al)
+    return None if value < 0 else value
 
 
 def rate_recover(llrs, a, al, pbch=False):

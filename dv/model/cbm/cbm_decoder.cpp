@@ -12,6 +12,7 @@ namespace {
 
 struct Path {
   int metric;
+  int frozen_weight;
   uint32_t crc;
   bool fail;
   uint8_t rnti_mask;
@@ -47,21 +48,17 @@ class ListDecoder {
     return path.beta[(offset >> level) & 1] + (1 << level) - 1;
   }
   int clamp(int magnitude) const { return set_.mode3 && magnitude > 3 ? 3 : magnitude; }
-  int penalty(uint8_t index, int bit) const {
-    return bit != sign_of(index) ? set_.metric[clamp(magnitude_of(index))] : 0;
+  int depth_of(int level) const { return code_.n_log2 - level; }
+  int penalty(int depth, uint8_t index, int bit) const {
+    return bit != sign_of(index) ? set_.metric[depth][clamp(magnitude_of(index))] : 0;
   }
-  int reliability(uint8_t index) const { return set_.metric[clamp(magnitude_of(index))]; }
+  int reliability(int depth, uint8_t index) const {
+    return set_.metric[depth][clamp(magnitude_of(index))];
+  }
 
-  uint8_t f(int stage, uint8_t a, uint8_t b) const {
-    int sign = sign_of(a) ^ sign_of(b);
-    int magnitude = clamp(set_.f[stage][magnitude_of(a)][magnitude_of(b)]);
-    return static_cast<uint8_t>((sign << 3) | magnitude);
-  }
-  uint8_t g(int stage, uint8_t a, uint8_t b, int bit) const {
-    int agree = ((sign_of(a) ^ bit) == sign_of(b)) ? 1 : 0;
-    uint8_t entry = set_.g[stage][agree][magnitude_of(a)][magnitude_of(b)];
-    int sign = sign_of(b) ^ sign_of(entry);
-    return static_cast<uint8_t>((sign << 3) | clamp(magnitude_of(entry)));
+  uint8_t f(int depth, uint8_t a, uint8_t b) const { return set_.f_index[depth][a << 4 | b]; }
+  uint8_t g(int depth, uint8_t a, uint8_t b, int bit) const {
+    return set_.g_index[depth][bit][a << 4 | b];
   }
 
   void descend(int level, int offset);
@@ -80,6 +77,8 @@ class ListDecoder {
   size_t node_count_ = 0;
   bool stopped_ = false;
   int leaves_ = 0;
+  std::array<int, kNumCheckpoints> checkpoint_metric_{-1, -1, -1};
+  std::array<int, kNumCheckpoints> checkpoint_weight_{-1, -1, -1};
 };
 
 template <typename Apply>
@@ -105,6 +104,7 @@ void ListDecoder::decide(const Node &node) {
   int size = 1 << node.level;
   int level = node.level;
   int offset = node.offset;
+  int depth = depth_of(level);
   std::vector<Candidate> candidates;
 
   switch (node.cls) {
@@ -113,7 +113,8 @@ void ListDecoder::decide(const Node &node) {
         const uint8_t *alpha = alpha_at(path, level);
         uint8_t *beta = beta_at(path, level, offset);
         for (int i = 0; i < size; i++) {
-          path.metric += penalty(alpha[i], 0);
+          path.metric += penalty(depth, alpha[i], 0);
+          path.frozen_weight += reliability(depth, alpha[i]);
           beta[i] = 0;
         }
       }
@@ -123,7 +124,7 @@ void ListDecoder::decide(const Node &node) {
       for (size_t p = 0; p < paths_.size(); p++) {
         const uint8_t *alpha = alpha_at(paths_[p], level);
         for (int bit = 0; bit < 2; bit++)
-          candidates.push_back({paths_[p].metric + penalty(alpha[0], bit), static_cast<int>(p), bit});
+          candidates.push_back({paths_[p].metric + penalty(depth, alpha[0], bit), static_cast<int>(p), bit});
       }
       fork(candidates, [&](Path &path, int bit) { beta_at(path, level, offset)[0] = bit; });
       break;
@@ -133,8 +134,8 @@ void ListDecoder::decide(const Node &node) {
         const uint8_t *alpha = alpha_at(paths_[p], level);
         int cost[2] = {0, 0};
         for (int i = 0; i < size; i++) {
-          cost[0] += penalty(alpha[i], 0);
-          cost[1] += penalty(alpha[i], 1);
+          cost[0] += penalty(depth, alpha[i], 0);
+          cost[1] += penalty(depth, alpha[i], 1);
         }
         for (int bit = 0; bit < 2; bit++)
           candidates.push_back({paths_[p].metric + cost[bit], static_cast<int>(p), bit});
@@ -162,7 +163,7 @@ void ListDecoder::decide(const Node &node) {
         });
         if (node.cls == kSpc && parity) {
           beta[path.order[0]] ^= 1;
-          path.metric += reliability(alpha[path.order[0]]);
+          path.metric += reliability(depth, alpha[path.order[0]]);
         }
       }
 
@@ -176,13 +177,13 @@ void ListDecoder::decide(const Node &node) {
           const uint8_t *alpha = alpha_at(path, level);
           const uint8_t *beta = beta_at(path, level, offset);
           int flip = path.order[step];
-          int cost = reliability(alpha[flip]);
+          int cost = reliability(depth, alpha[flip]);
           if (node.cls == kSpc) {
             int first = path.order[0];
             if (beta[first] == sign_of(alpha[first]))
-              cost += reliability(alpha[first]);
+              cost += reliability(depth, alpha[first]);
             else
-              cost -= reliability(alpha[first]);
+              cost -= reliability(depth, alpha[first]);
           }
           candidates.push_back({path.metric, static_cast<int>(p), 0});
           candidates.push_back({path.metric + cost, static_cast<int>(p), 1});
@@ -246,12 +247,17 @@ bool ListDecoder::should_stop(const Node &node) {
 
   bool all_failed = true;
   int best = paths_[0].metric;
+  int weight = paths_[0].frozen_weight;
   for (const Path &path : paths_) {
     all_failed = all_failed && path.fail;
+    if (path.metric < best) weight = path.frozen_weight;
     best = std::min(best, path.metric);
   }
   if (all_failed) return true;
-  return node.checkpoint != 0 && best > set_.term[node.checkpoint - 1];
+  if (node.checkpoint == 0) return false;
+  checkpoint_metric_[node.checkpoint - 1] = best;
+  checkpoint_weight_[node.checkpoint - 1] = weight;
+  return best > set_.term[code_.code_class][node.checkpoint - 1];
 }
 
 void ListDecoder::descend(int level, int offset) {
@@ -266,10 +272,11 @@ void ListDecoder::descend(int level, int offset) {
 
   // Left child through f
   int half = 1 << (level - 1);
+  int depth = depth_of(level - 1);
   for (Path &path : paths_) {
     const uint8_t *parent = alpha_at(path, level);
     uint8_t *child = path.alpha + half - 1;
-    for (int i = 0; i < half; i++) child[i] = f(level, parent[i], parent[i + half]);
+    for (int i = 0; i < half; i++) child[i] = f(depth, parent[i], parent[i + half]);
   }
   descend(level - 1, offset);
   if (stopped_) return;
@@ -279,7 +286,7 @@ void ListDecoder::descend(int level, int offset) {
     const uint8_t *parent = alpha_at(path, level);
     const uint8_t *left = path.beta[0] + half - 1;
     uint8_t *child = path.alpha + half - 1;
-    for (int i = 0; i < half; i++) child[i] = g(level, parent[i], parent[i + half], left[i]);
+    for (int i = 0; i < half; i++) child[i] = g(depth, parent[i], parent[i + half], left[i]);
   }
   descend(level - 1, offset + half);
   if (stopped_ || level == code_.n_log2) return;
@@ -312,6 +319,8 @@ PairResult ListDecoder::run() {
 
   descend(code_.n_log2, 0);
   result.leaves = leaves_;
+  result.checkpoint_metric = checkpoint_metric_;
+  result.checkpoint_weight = checkpoint_weight_;
 
   if (stopped_) {
     result.status = kStatusEarlyTerm;

@@ -8,6 +8,26 @@ test-cb-out:
 	@echo "test: cb_out_tb, seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_out_tb.f,cb_out_tb,$(SEED),)
 
+TESTS += test-cb-csr-large test-cb-csr-small
+
+test-cb-csr-large:
+	@echo "test: cb_csr_tb (4 cores), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=4)
+
+test-cb-csr-small:
+	@echo "test: cb_csr_tb (1 core), seed $(SEED)"
+	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=1)
+
+TESTS += test-cb-regs
+
+# The register header must compile cleanly and match the register map and image format
+test-cb-regs:
+	@echo "test: register header"
+	@mkdir -p $(BUILD_DIR)/regs
+	gcc -std=c99 -O1 -Wall -Wextra -Wpedantic -Werror -Isw -o $(BUILD_DIR)/regs/cb_regs_check \
+	  $(PERIPH_TB)/cb_regs_check.c
+	$(BUILD_DIR)/regs/cb_regs_check
+
 TESTS += test-cb-llr-in-large test-cb-llr-in-small
 
 test-cb-llr-in-large:
