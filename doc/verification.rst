@@ -81,7 +81,7 @@ With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of
 
 ``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.f`` defines ``CB_TB_SLICE``). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
-Each sequence also has a class phase. It decodes 21 noisy but decodable pairs of all nine code classes on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial, so a pair that kept the thresholds of the pair before it would differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
+Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
 
 Top-level testbench
 -------------------

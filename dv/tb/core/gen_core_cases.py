@@ -208,7 +208,7 @@ def class_phase(rng, writer, slot, generation):
         a, level, pbch = CLASS_CODES[code_class]
         rnti = int(rng.integers(0, 0x10000))
         first_unit = len(fill) // 108
-        # Keep the frames decodable, so that only the thresholds decide whether a pair stops
+        # Keep most frames decodable, so that the thresholds decide whether a pair stops
         payload = rng.integers(0, 2, a)
         bits = cb_frames.encode(payload, None if pbch else rnti, level)
         llrs = cb_frames.qpsk_awgn_llrs(bits, float(rng.uniform(*CLASS_ES_N0)), rng)
