@@ -53,7 +53,7 @@ There are two builds of `cb_top`: the large build with four decoder cores, 144-u
 - Pair enumeration in candidate then size order, invalid and no-table pairs reported without decoding, one pair dispatched a cycle to any free core, a table snapshot taken at dispatch, results released in pair order from a reorder buffer.
 - Rate recovery for repetition, puncturing and shortening with sub-block deinterleaving, set choice from the candidate's mean magnitude, and a seven-threshold quantizer with a 3-bit mode.
 - Code construction in hardware (N, frozen set with pre-freezing, iIL pattern, node schedule with rate-0, rate-1, repetition and SPC nodes), from constant tables generated out of the installed py3gpp package.
-- 32 processing elements a path, LUT f and g per stage, pointer-based lazy copy of indices, partial sums and decoded bits, a pipelined sorter, per-path CRC with RNTI masking, path-metric checkpoints and CRC-based early termination.
+- 32 processing elements a path, LUT f and g and a metric table per depth, pointer-based lazy copy of indices, partial sums and decoded bits, a pipelined sorter, per-path CRC with RNTI masking, path-metric checkpoints with thresholds by code class, and CRC-based early termination.
 - Table store of 20 banks with DMA image loading, CRC-32 check, staged commit by set mask, a generation counter and per-bank reference counts.
 - Records written in bursts of up to eight with a space check against the host read index, and job-done and ring-threshold interrupts.
 
