@@ -11,6 +11,8 @@ top/cb_tbl.sv
 top/cb_llr_in.sv
 top/cb_sched_stage.sv
 top/cb_sched_rob.sv
+top/cb_sched_live.sv
+top/cb_sched_claim.sv
 top/cb_sched.sv
 top/cb_out.sv
 front/cb_rrec.sv

@@ -72,6 +72,13 @@ package cb_pkg;
   localparam int unsigned MaxBurstRecords = 8;
   localparam int unsigned RingIdxW = 16;
 
+  // Deadlines, abort, tag liveness and owed fills
+  localparam int unsigned RobIdxW = 4;
+  localparam int unsigned MaxRobEntries = 16;
+  localparam int unsigned LiveTagDepth = MaxBurstRecords + 1;
+  localparam int unsigned OwedDepth = 4;
+  localparam int unsigned ClaimCountW = 3;
+
   // Result status of one candidate-size pair
   typedef enum logic [3:0] {
     STATUS_OK         = 4'd0,
@@ -107,6 +114,17 @@ package cb_pkg;
   } node_class_e;
 
   localparam logic [3:0] RntiIdxNone = 4'hf;
+
+  // Doorbell results as JOB_STATUS reports them
+  typedef enum logic [2:0] {
+    DOORBELL_NONE     = 3'd0,
+    DOORBELL_ACCEPTED = 3'd1,
+    DOORBELL_FULL     = 3'd2,
+    DOORBELL_HEADER   = 3'd3,
+    DOORBELL_LIVE_TAG = 3'd4,
+    DOORBELL_OWED_TAG = 3'd5,
+    DOORBELL_STAGING  = 3'd6
+  } doorbell_result_e;
 
   // Job staging words
   typedef struct packed {

@@ -8,46 +8,59 @@ module cb_sched
     parameter int unsigned NumCores   = 1,
     parameter int unsigned RobEntries = 4
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       stage_we_i,
-    input  logic          [         8:0]               stage_word_i,
-    input  logic          [        31:0]               stage_wdata_i,
-    output logic                                       queue_full_o,
-    input  logic                                       doorbell_i,
-    output logic                                       doorbell_done_o,
-    output logic          [         1:0]               doorbell_result_o,
-    output logic          [         7:0]               doorbell_pairs_m1_o,
-    output logic          [         2:0]               queue_count_o,
-    input  logic          [         1:0]               slot_full_i,
-    input  logic          [         1:0]               slot_bound_i,
-    input  logic          [         1:0][FillTagW-1:0] slot_tag_i,
-    input  logic          [         1:0][   UnitW-1:0] slot_units_i,
-    input  logic                                       slot_older_i,
-    output logic                                       head_wait_o,
-    output logic          [FillTagW-1:0]               head_tag_o,
-    output logic                                       bind_o,
-    output logic                                       bind_slot_o,
-    output logic                                       release_o,
-    output logic                                       release_slot_o,
-    input  tbl_snapshot_t                              snap_i,
-    output logic                                       snap_take_o,
-    output logic          [NumCores-1:0]               pair_valid_o,
-    input  logic          [NumCores-1:0]               pair_ready_i,
-    output pair_desc_t                                 pair_o,
-    input  logic          [NumCores-1:0]               gather_done_i,
-    input  logic          [NumCores-1:0]               gather_done_slot_i,
-    input  logic          [NumCores-1:0]               result_valid_i,
-    output logic          [NumCores-1:0]               result_ready_o,
-    input  logic          [NumCores-1:0][         3:0] result_rob_idx_i,
-    input  core_result_t  [NumCores-1:0]               result_i,
-    input  logic          [NumCores-1:0]               core_online_i,
-    output logic                                       rec_valid_o,
-    input  logic                                       rec_ready_i,
-    output record_t                                    rec_o,
-    output logic                                       rec_last_o,
-    output logic                                       pending_o,
-    output logic                                       busy_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            stage_we_i,
+    input  logic          [              8:0]               stage_word_i,
+    input  logic          [             31:0]               stage_wdata_i,
+    output logic                                            queue_full_o,
+    input  logic                                            doorbell_i,
+    input  logic                                            stage_err_i,
+    output logic                                            doorbell_done_o,
+    output logic          [              2:0]               doorbell_result_o,
+    output logic          [              7:0]               doorbell_pairs_m1_o,
+    output logic          [              2:0]               queue_count_o,
+    input  logic          [              1:0]               slot_full_i,
+    input  logic          [              1:0]               slot_bound_i,
+    input  logic          [              1:0][FillTagW-1:0] slot_tag_i,
+    input  logic          [              1:0][   UnitW-1:0] slot_units_i,
+    input  logic                                            slot_older_i,
+    output logic                                            head_wait_o,
+    output logic          [     FillTagW-1:0]               head_tag_o,
+    output logic                                            bind_o,
+    output logic                                            bind_slot_o,
+    output logic                                            release_o,
+    output logic                                            release_slot_o,
+    output logic                                            claim_valid_o,
+    output logic          [     FillTagW-1:0]               claim_tag_o,
+    output logic          [  ClaimCountW-1:0]               claim_ahead_o,
+    output logic          [    QueueIdxW-1:0]               claim_pos_o,
+    output logic          [   QueueDepth-1:0]               claim_behind_o,
+    input  logic          [    OwedDepth-1:0]               owed_valid_i,
+    input  logic          [    OwedDepth-1:0][FillTagW-1:0] owed_tag_i,
+    input  logic                                            abort_i,
+    input  logic          [      JobTagW-1:0]               abort_tag_i,
+    output logic          [MaxRobEntries-1:0]               kill_mask_o,
+    input  tbl_snapshot_t                                   snap_i,
+    output logic                                            snap_take_o,
+    output logic          [     NumCores-1:0]               pair_valid_o,
+    input  logic          [     NumCores-1:0]               pair_ready_i,
+    output pair_desc_t                                      pair_o,
+    input  logic          [     NumCores-1:0]               gather_done_i,
+    input  logic          [     NumCores-1:0]               gather_done_slot_i,
+    input  logic          [     NumCores-1:0]               result_valid_i,
+    output logic          [     NumCores-1:0]               result_ready_o,
+    input  logic          [     NumCores-1:0][         3:0] result_rob_idx_i,
+    input  core_result_t  [     NumCores-1:0]               result_i,
+    input  logic          [     NumCores-1:0]               core_online_i,
+    output logic                                            rec_valid_o,
+    input  logic                                            rec_ready_i,
+    output record_t                                         rec_o,
+    output logic                                            rec_last_o,
+    input  logic                                            job_done_i,
+    output logic                                            evt_aborted_o,
+    output logic                                            pending_o,
+    output logic                                            busy_o
 );
 
   localparam int unsigned CandRamDepth = QueueDepth * MaxCands;
@@ -71,6 +84,8 @@ module cb_sched
     size_entry_t [NumSizes-1:0]     sizes;
     logic [MaxRntis-1:0][RntiW-1:0] rntis;
     logic [PairIdxW:0]              pair_count;
+    logic                           expires;
+    logic [DeadlineW-1:0]           expiry;
   } job_t;
 
   // Staging and doorbell
@@ -79,6 +94,25 @@ module cb_sched
   cand_entry_t stage_cand;
   logic accept;
   job_t staged_job;
+  logic [DeadlineW-2:0] staged_deadline;
+  logic checking;
+  logic tag_live_d, tag_live_q;
+  logic fill_owed_d, fill_owed_q;
+  logic rob_tag_hit;
+  logic live_tag_hit;
+
+  // Deadlines and claims
+  logic [DeadlineW-1:0] now_q;
+  logic [QueueDepth-1:0] queue_valid;
+  logic [QueueDepth-1:0] expired_d, expired_q;
+  logic [QueueDepth-1:0] claim_open_q;
+  logic [QueueDepth-1:0][FillTagW-1:0] queue_fill_tags;
+  logic head_expired;
+  logic head_skip;
+  logic claim_pick;
+  logic [QueueIdxW-1:0] claim_pick_idx;
+  logic claim_busy;
+  logic aborted_q;
 
   // Queue
   job_t [QueueDepth-1:0] jobs_q;
@@ -136,6 +170,10 @@ module cb_sched
   logic pair_valid_q;
   logic pair_invalid_q;
   pair_desc_t pair_q;
+  logic pair_bound_q;
+  logic pair_expires_q;
+  logic [DeadlineW-1:0] pair_expiry_q;
+  logic pair_expired_d, pair_expired_q;
   logic pair_leave;
   logic [NumCores-1:0] core_free;
   logic [NumCores-1:0] core_grant;
@@ -162,6 +200,10 @@ module cb_sched
       .stage_wdata_i      (stage_wdata_i),
       .doorbell_i         (doorbell_i),
       .queue_count_i      (count_q),
+      .stage_err_i        (stage_err_i),
+      .tag_live_i         (tag_live_q),
+      .fill_owed_i        (fill_owed_q),
+      .checking_o         (checking),
       .cand_we_o          (stage_cand_we),
       .cand_idx_o         (stage_cand_idx),
       .cand_o             (stage_cand),
@@ -176,10 +218,24 @@ module cb_sched
       .sizes_o            (staged_job.sizes),
       .rntis_o            (staged_job.rntis),
       .pair_count_o       (staged_job.pair_count),
+      .deadline_o         (staged_deadline),
       .doorbell_done_o    (doorbell_done_o),
       .doorbell_result_o  (doorbell_result_o),
       .doorbell_pairs_m1_o(doorbell_pairs_m1_o)
   );
+
+  // Count cycles for the deadlines. The counter is one bit wider than a
+  // deadline, so an expiry compare matches exactly once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign staged_job.expires = staged_deadline != '0;
+  assign staged_job.expiry = now_q + DeadlineW'(staged_deadline);
 
   // Queue jobs at an accepted doorbell and free the head after its last pair
   assign head_job = jobs_q[head_q];
@@ -206,12 +262,69 @@ module cb_sched
     end
   end
 
-  assign queue_full_o = count_q == FullCount;
+  assign queue_full_o  = count_q == FullCount;
   assign queue_count_o = count_q;
 
+  // Expire queued jobs on their deadline or on an abort of their tag
+  always_comb begin
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      queue_valid[entry] = QueueIdxW'(QueueIdxW'(entry) - head_q) < QueueIdxW'(count_q)
+          || (count_q == FullCount);
+      expired_d[entry] = queue_valid[entry] && (expired_q[entry]
+          || (jobs_q[entry].expires && (jobs_q[entry].expiry == now_q))
+          || (abort_i && (jobs_q[entry].job_tag == abort_tag_i)));
+      queue_fill_tags[entry] = jobs_q[entry].fill_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expired_q <= '0;
+      claim_open_q <= '0;
+    end else begin
+      expired_q <= expired_d;
+      if (bind_now) begin
+        claim_open_q[head_q] <= 1'b0;
+      end
+      if (claim_pick) begin
+        claim_open_q[claim_pick_idx] <= 1'b0;
+      end
+      if (accept) begin
+        expired_q[tail_q] <= 1'b0;
+        claim_open_q[tail_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign head_expired = expired_q[head_q];
+  assign head_skip = (count_q != '0) && head_expired && !claim_open_q[head_q] && !bound_q;
+
+  // Hand the claims of expired unbound jobs to the ingest one at a time.
+  // Binding and orphan drops wait meanwhile, because the claim counts the
+  // fills in the slots.
+  cb_sched_claim u_claim (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (!checking),
+      .head_i        (head_q),
+      .valid_i       (queue_valid),
+      .expired_i     (expired_q),
+      .open_i        (claim_open_q),
+      .fill_tag_i    (queue_fill_tags),
+      .pick_o        (claim_pick),
+      .pick_idx_o    (claim_pick_idx),
+      .claim_valid_o (claim_valid_o),
+      .claim_tag_o   (claim_tag_o),
+      .claim_ahead_o (claim_ahead_o),
+      .claim_pos_o   (claim_pos_o),
+      .claim_behind_o(claim_behind_o)
+  );
+
+  assign claim_busy  = claim_pick || claim_valid_o;
+
   // Bind the head job to its fill, the older one if both match
-  assign head_wait_o = (count_q != '0) && !bound_q;
-  assign head_tag_o = head_job.fill_tag;
+  assign head_wait_o = (count_q != '0) && !bound_q && !head_expired && !claim_busy;
+  assign head_tag_o  = head_job.fill_tag;
 
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
@@ -240,7 +353,7 @@ module cb_sched
   end
 
   // Share the candidate RAM, staging writes first
-  assign fetch = bound_q && !job_end && (fetch_idx_q < head_job.cand_count) && !stage_cand_we
+  assign fetch = (bound_q || head_skip) && !job_end && (fetch_idx_q < head_job.cand_count) && !stage_cand_we
       && ((buffer_count + 2'(inflight_q)) < 2'd2);
   assign ram_req = stage_cand_we || fetch;
   assign ram_we = stage_cand_we;
@@ -387,13 +500,22 @@ module cb_sched
       pair_valid_q <= 1'b0;
       pair_invalid_q <= 1'b0;
       pair_q <= '0;
+      pair_bound_q <= 1'b0;
+      pair_expires_q <= 1'b0;
+      pair_expiry_q <= '0;
+      pair_expired_q <= 1'b0;
     end else begin
+      pair_expired_q <= pair_expired_d;
       if (pair_leave) begin
         pair_valid_q <= 1'b0;
       end
       if (emit) begin
         pair_valid_q <= 1'b1;
         pair_invalid_q <= pair_invalid;
+        pair_bound_q <= bound_q;
+        pair_expires_q <= head_job.expires;
+        pair_expiry_q <= head_job.expiry;
+        pair_expired_q <= expired_d[head_q];
         pair_q.job_tag <= head_job.job_tag;
         pair_q.pair_num <= pair_num_q;
         pair_q.cand_idx <= cand_idx_q;
@@ -412,6 +534,12 @@ module cb_sched
       end
     end
   end
+
+  // Carry the expiry with the pair, and bypass an expiry or abort of this cycle
+  // into its reorder entry
+  assign pair_expired_d = pair_valid_q && (pair_expired_q
+      || (pair_expires_q && (pair_expiry_q == now_q))
+      || (abort_i && (pair_q.job_tag == abort_tag_i)));
 
   assign core_free = pair_ready_i & core_online_i;
 
@@ -449,9 +577,10 @@ module cb_sched
     end
   end
 
-  // Dispatch valid pairs, retire invalid ones straight into the reorder buffer
-  assign dispatch = pair_valid_q && !pair_invalid_q && rob_free && any_core;
-  assign pair_leave = pair_valid_q && rob_free && (pair_invalid_q || any_core);
+  // Dispatch valid pairs, retire invalid and skipped ones straight into the
+  // reorder buffer
+  assign dispatch = pair_valid_q && !pair_invalid_q && !pair_expired_q && rob_free && any_core;
+  assign pair_leave = pair_valid_q && rob_free && (pair_invalid_q || pair_expired_q || any_core);
   assign pair_valid_o = dispatch ? core_grant : '0;
   assign snap_take_o = dispatch;
 
@@ -470,7 +599,7 @@ module cb_sched
       .free_o           (rob_free),
       .alloc_idx_o      (rob_idx),
       .alloc_i          (pair_leave),
-      .alloc_invalid_i  (pair_invalid_q),
+      .alloc_invalid_i  (pair_invalid_q && !pair_expired_q),
       .alloc_job_tag_i  (pair_q.job_tag),
       .alloc_pair_num_i (pair_q.pair_num),
       .alloc_cand_idx_i (pair_q.cand_idx),
@@ -478,6 +607,16 @@ module cb_sched
       .alloc_list_size_i(pair_q.list_size),
       .alloc_a_len_i    (pair_q.a_len),
       .alloc_last_i     (pair_q.last_pair),
+      .alloc_skipped_i  (pair_expired_q),
+      .alloc_expires_i  (pair_expires_q),
+      .alloc_expiry_i   (pair_expiry_q),
+      .alloc_expired_i  (pair_expired_d),
+      .now_i            (now_q),
+      .abort_i          (abort_i),
+      .abort_tag_i      (abort_tag_i),
+      .kill_mask_o      (kill_mask_o),
+      .probe_tag_i      (staged_job.job_tag),
+      .probe_hit_o      (rob_tag_hit),
       .result_valid_i   (result_valid_i),
       .result_rob_idx_i (result_rob_idx_i),
       .result_i         (result_i),
@@ -490,6 +629,53 @@ module cb_sched
   );
 
   assign result_ready_o = '1;
+
+  // Report aborted and skipped records as they leave
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= 1'b0;
+    end else begin
+      aborted_q <= rec_valid_o && rec_ready_i
+          && ((rec_o.status == STATUS_ABORTED) || (rec_o.status == STATUS_SKIPPED));
+    end
+  end
+
+  assign evt_aborted_o = aborted_q;
+
+  // Keep a job live from its doorbell to the write response of its last record
+  cb_sched_live u_live (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (rec_valid_o && rec_ready_i && rec_last_o),
+      .push_tag_i (rec_o.job_tag),
+      .pop_i      (job_done_i),
+      .probe_tag_i(staged_job.job_tag),
+      .probe_hit_o(live_tag_hit)
+  );
+
+  // Look up the staged tags a cycle ahead of the doorbell decision
+  always_comb begin
+    tag_live_d = rob_tag_hit || live_tag_hit
+        || (pair_valid_q && (pair_q.job_tag == staged_job.job_tag));
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      tag_live_d = tag_live_d
+          || (queue_valid[entry] && (jobs_q[entry].job_tag == staged_job.job_tag));
+    end
+    fill_owed_d = claim_valid_o && (claim_tag_o == staged_job.fill_tag);
+    for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+      fill_owed_d = fill_owed_d || (owed_valid_i[entry] && (owed_tag_i[entry] == staged_job.fill_tag));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_live_q  <= 1'b0;
+      fill_owed_q <= 1'b0;
+    end else begin
+      tag_live_q  <= tag_live_d;
+      fill_owed_q <= fill_owed_d;
+    end
+  end
 
   // Release a slot once its job has left the pair register and every
   // dispatched pair of it has gathered
@@ -510,7 +696,7 @@ module cb_sched
             - done_count;
         if (release_pulse && (release_slot == 1'(slot))) begin
           enum_done_q[slot] <= 1'b0;
-        end else if (pair_leave && pair_q.last_pair && (pair_q.slot == 1'(slot))) begin
+        end else if (pair_leave && pair_q.last_pair && pair_bound_q && (pair_q.slot == 1'(slot))) begin
           enum_done_q[slot] <= 1'b1;
         end
       end
@@ -529,7 +715,10 @@ module cb_sched
   `CB_ASSERT(CountInRange, count_q <= FullCount)
   `CB_ASSERT(NoAcceptWhenFull, accept |-> count_q != FullCount)
   `CB_ASSERT(NoStagingWhenFull, stage_we_i |-> count_q != FullCount)
-  `CB_ASSERT(JobEndWhileBound, job_end |-> bound_q)
+  `CB_ASSERT(JobEndWhileBound, job_end |-> bound_q || head_skip)
+  `CB_ASSERT(NoDispatchToBusyCore, (pair_valid_o & ~pair_ready_i) == '0)
+  `CB_ASSERT(NoDispatchOfExpired, dispatch |-> !pair_expired_q)
+  `CB_ASSERT(NoBindWhileClaiming, bind_now |-> !claim_busy && !head_expired)
   `CB_ASSERT(BindOnlyWhenWaiting, bind_now |-> !bound_q && count_q != '0)
   `CB_ASSERT(OneCorePerCycle, $onehot0(pair_valid_o))
   `CB_ASSERT(DispatchToFreeCore, (pair_valid_o & ~core_free) == '0)
@@ -542,5 +731,8 @@ module cb_sched
   `CB_COVER(InvalidPair, pair_leave && pair_invalid_q)
   `CB_COVER(DispatchStallOnRob, pair_valid_q && !rob_free)
   `CB_COVER(TwoSlotsBound, &slot_bound_i)
+  `CB_COVER(SkippedPair, pair_leave && pair_expired_q)
+  `CB_COVER(ExpiryAtDispatch, dispatch && pair_expired_d)
+  `CB_COVER(UnboundSkip, head_skip)
 
 endmodule

@@ -5,33 +5,38 @@
 module cb_sched_stage
   import cb_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  stage_we_i,
-    input  logic        [         8:0]            stage_word_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   stage_we_i,
+    input  logic        [          8:0]            stage_word_i,
     // Reserved bits of the staging words are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [        31:0]            stage_wdata_i,
+    input  logic        [         31:0]            stage_wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  doorbell_i,
-    input  logic        [         2:0]            queue_count_i,
-    output logic                                  cand_we_o,
-    output logic        [CandIdxW-1:0]            cand_idx_o,
-    output cand_entry_t                           cand_o,
-    output logic                                  accept_o,
-    output logic        [ JobTagW-1:0]            job_tag_o,
-    output logic        [FillTagW-1:0]            fill_tag_o,
-    output list_e                                 list_size_o,
-    output logic        [  CandIdxW:0]            cand_count_o,
-    output logic        [         3:0]            rnti_count_o,
-    output logic                                  force_set_o,
-    output logic        [ SetIdxW-1:0]            forced_set_o,
-    output size_entry_t [NumSizes-1:0]            sizes_o,
-    output logic        [MaxRntis-1:0][RntiW-1:0] rntis_o,
-    output logic        [  PairIdxW:0]            pair_count_o,
-    output logic                                  doorbell_done_o,
-    output logic        [         1:0]            doorbell_result_o,
-    output logic        [         7:0]            doorbell_pairs_m1_o
+    input  logic                                   doorbell_i,
+    input  logic        [          2:0]            queue_count_i,
+    input  logic                                   stage_err_i,
+    input  logic                                   tag_live_i,
+    input  logic                                   fill_owed_i,
+    output logic                                   checking_o,
+    output logic                                   cand_we_o,
+    output logic        [ CandIdxW-1:0]            cand_idx_o,
+    output cand_entry_t                            cand_o,
+    output logic                                   accept_o,
+    output logic        [  JobTagW-1:0]            job_tag_o,
+    output logic        [ FillTagW-1:0]            fill_tag_o,
+    output list_e                                  list_size_o,
+    output logic        [   CandIdxW:0]            cand_count_o,
+    output logic        [          3:0]            rnti_count_o,
+    output logic                                   force_set_o,
+    output logic        [  SetIdxW-1:0]            forced_set_o,
+    output size_entry_t [ NumSizes-1:0]            sizes_o,
+    output logic        [ MaxRntis-1:0][RntiW-1:0] rntis_o,
+    output logic        [   PairIdxW:0]            pair_count_o,
+    output logic        [DeadlineW-2:0]            deadline_o,
+    output logic                                   doorbell_done_o,
+    output logic        [          2:0]            doorbell_result_o,
+    output logic        [          7:0]            doorbell_pairs_m1_o
 );
 
   localparam int unsigned Groups = 16;
@@ -42,11 +47,9 @@ module cb_sched_stage
   localparam int unsigned TotalW = $clog2(MaxCands * NumSizes + 1);
   localparam logic [8:0] WordHdr0 = 9'd0;
   localparam logic [8:0] WordHdr1 = 9'd1;
+  localparam logic [8:0] WordDeadline = 9'd2;
   localparam logic [8:0] WordSize = 9'd4;
   localparam logic [8:0] WordRnti = 9'd8;
-  localparam logic [1:0] ResultAccepted = 2'd1;
-  localparam logic [1:0] ResultFull = 2'd2;
-  localparam logic [1:0] ResultHeader = 2'd3;
 
   // Staging registers
   logic [JobTagW-1:0] job_tag_q;
@@ -56,6 +59,7 @@ module cb_sched_stage
   logic [3:0] rnti_count_q;
   logic force_q;
   logic [SetIdxW-1:0] forced_set_q;
+  logic [DeadlineW-2:0] deadline_q;
   size_entry_t [NumSizes-1:0] sizes_q;
   logic [MaxRntis-1:0][RntiW-1:0] rntis_q;
   logic [MaxCands-1:0] written_q;
@@ -68,13 +72,15 @@ module cb_sched_stage
   // Check pipeline
   logic check1_q;
   logic check2_q;
+  logic stage_err_q;
   logic [Groups-1:0][GroupSumW-1:0] group_sum_q;
   logic [Groups-1:0] group_written_q;
   logic [TotalW-1:0] total_q;
   logic all_written_q;
   logic header_ok;
   logic done_q;
-  logic [1:0] result_q;
+  doorbell_result_e result_q;
+  logic full;
   logic [7:0] pairs_m1_q;
   logic accept;
 
@@ -103,6 +109,7 @@ module cb_sched_stage
       rnti_count_q <= '0;
       force_q <= 1'b0;
       forced_set_q <= '0;
+      deadline_q <= '0;
       sizes_q <= '0;
       rntis_q <= '0;
       group_full_q <= '0;
@@ -126,6 +133,9 @@ module cb_sched_stage
         for (int unsigned member = 0; member < GroupSize; member++) begin
           member_active_q[member] <= stage_wdata_i[3:0] > 4'(member);
         end
+      end
+      if (stage_word_i == WordDeadline) begin
+        deadline_q <= stage_wdata_i[DeadlineW-2:0];
       end
       for (int unsigned size = 0; size < NumSizes; size++) begin
         if (stage_word_i == WordSize + 9'(size)) begin
@@ -170,11 +180,13 @@ module cb_sched_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check1_q <= 1'b0;
+      stage_err_q <= 1'b0;
       group_sum_q <= '0;
       group_written_q <= '0;
     end else begin
       check1_q <= doorbell_i;
       if (doorbell_i) begin
+        stage_err_q <= stage_err_i;
         for (int unsigned group = 0; group < Groups; group++) begin
           logic [GroupSize-1:0][TotalW-1:0] counts;
           logic all_written;
@@ -214,27 +226,34 @@ module cb_sched_stage
     end
   end
 
-  // Decide, with the full check first
+  // Decide in the order of the refusal list
+  assign full = queue_count_i == 3'(QueueDepth);
   assign header_ok = (list_q != 2'd0) && (cand_count_q != '0)
       && (cand_count_q <= (CandIdxW + 1)'(MaxCands)) && (rnti_count_q != '0)
       && (rnti_count_q <= 4'(MaxRntis)) && all_written_q && (total_q != '0)
       && (total_q <= TotalW'(MaxPairs));
-  assign accept = check2_q && (queue_count_i != 3'(QueueDepth)) && header_ok;
+  assign accept = check2_q && !full && !stage_err_q && header_ok && !tag_live_i && !fill_owed_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= 1'b0;
-      result_q <= '0;
+      result_q <= DOORBELL_NONE;
       pairs_m1_q <= '0;
     end else begin
       done_q <= check2_q;
       if (check2_q) begin
-        if (queue_count_i == 3'(QueueDepth)) begin
-          result_q <= ResultFull;
+        if (full) begin
+          result_q <= DOORBELL_FULL;
+        end else if (stage_err_q) begin
+          result_q <= DOORBELL_STAGING;
         end else if (!header_ok) begin
-          result_q <= ResultHeader;
+          result_q <= DOORBELL_HEADER;
+        end else if (tag_live_i) begin
+          result_q <= DOORBELL_LIVE_TAG;
+        end else if (fill_owed_i) begin
+          result_q <= DOORBELL_OWED_TAG;
         end else begin
-          result_q <= ResultAccepted;
+          result_q <= DOORBELL_ACCEPTED;
         end
       end
       if (accept) begin
@@ -254,6 +273,8 @@ module cb_sched_stage
   assign sizes_o = sizes_q;
   assign rntis_o = rntis_q;
   assign pair_count_o = (PairIdxW + 1)'(total_q);
+  assign deadline_o = deadline_q;
+  assign checking_o = check1_q || check2_q;
   assign doorbell_done_o = done_q;
   assign doorbell_result_o = result_q;
   assign doorbell_pairs_m1_o = pairs_m1_q;

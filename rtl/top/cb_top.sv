@@ -85,7 +85,7 @@ module cb_top
   logic                                               queue_full;
   logic                                               doorbell;
   logic                                               doorbell_done;
-  logic          [              1:0]                  doorbell_result;
+  logic          [              2:0]                  doorbell_result;
   logic          [              7:0]                  doorbell_pairs_m1;
   logic          [              2:0]                  queue_count;
 
@@ -104,6 +104,15 @@ module cb_top
   logic                                               err_overflow;
   logic                                               err_partial;
   logic                                               err_orphan;
+  logic                                               claim_valid;
+  logic          [     FillTagW-1:0]                  claim_tag;
+  logic          [  ClaimCountW-1:0]                  claim_ahead;
+  logic          [    QueueIdxW-1:0]                  claim_pos;
+  logic          [   QueueDepth-1:0]                  claim_behind;
+  logic          [    OwedDepth-1:0]                  owed_valid;
+  logic          [    OwedDepth-1:0][   FillTagW-1:0] owed_tag;
+  logic          [MaxRobEntries-1:0]                  kill_mask;
+  logic                                               evt_aborted;
 
   // Table store
   logic          [    AxiAddrW-1:10]                  load_addr;
@@ -212,7 +221,7 @@ module cb_top
       .stage_wdata_o      (stage_wdata),
       .doorbell_o         (doorbell),
       .doorbell_done_i    (doorbell_done),
-      .doorbell_result_i  (doorbell_result),
+      .doorbell_result_i  (doorbell_result[1:0]),
       .doorbell_pairs_m1_i(doorbell_pairs_m1),
       .ring_base_o        (ring_base),
       .ring_size_log2_o   (ring_size_log2),
@@ -240,7 +249,7 @@ module cb_top
       .evt_read_err_i     (evt_read_err),
       .evt_crc_err_i      (evt_crc_err),
       .evt_write_err_i    (evt_write_err),
-      .evt_aborted_i      (1'b0),
+      .evt_aborted_i      (evt_aborted),
       .irq_o              (irq_o)
   );
 
@@ -293,6 +302,7 @@ module cb_top
       .stage_wdata_i      (stage_wdata),
       .queue_full_o       (queue_full),
       .doorbell_i         (doorbell),
+      .stage_err_i        (1'b0),
       .doorbell_done_o    (doorbell_done),
       .doorbell_result_o  (doorbell_result),
       .doorbell_pairs_m1_o(doorbell_pairs_m1),
@@ -308,6 +318,16 @@ module cb_top
       .bind_slot_o        (bind_slot),
       .release_o          (slot_release),
       .release_slot_o     (slot_release_slot),
+      .claim_valid_o      (claim_valid),
+      .claim_tag_o        (claim_tag),
+      .claim_ahead_o      (claim_ahead),
+      .claim_pos_o        (claim_pos),
+      .claim_behind_o     (claim_behind),
+      .owed_valid_i       (owed_valid),
+      .owed_tag_i         (owed_tag),
+      .abort_i            (abort),
+      .abort_tag_i        (abort_tag),
+      .kill_mask_o        (kill_mask),
       .snap_i             (snap),
       .snap_take_o        (snap_take),
       .pair_valid_o       (pair_valid),
@@ -324,6 +344,8 @@ module cb_top
       .rec_ready_i        (rec_ready),
       .rec_o              (rec),
       .rec_last_o         (rec_last),
+      .job_done_i         (evt_job_done),
+      .evt_aborted_o      (evt_aborted),
       .pending_o          (rec_pending),
       .busy_o             (sched_busy)
   );
@@ -408,8 +430,13 @@ module cb_top
       .m_axi_bresp_i   (m_axi_bresp)
   );
 
-  // Job abort and the scheduler's busy flag have no consumer until drain and abort are built
-  assign unused_control = ^{sched_busy, abort, abort_tag};
+  // The owed-fill list and the core kill are not connected until the ingest and
+  // the core slice take them
+  assign owed_valid = '0;
+  assign owed_tag = '0;
+  assign unused_control = ^{
+    sched_busy, doorbell_result[2], claim_valid, claim_tag, claim_ahead, claim_pos, claim_behind, kill_mask
+  };
 
   // Decoder cores
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core

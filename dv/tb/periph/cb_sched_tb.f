@@ -5,5 +5,7 @@
 ../../../rtl/macro_models/fakeram7_256x32.sv
 ../../../rtl/top/cb_sched_stage.sv
 ../../../rtl/top/cb_sched_rob.sv
+../../../rtl/top/cb_sched_live.sv
+../../../rtl/top/cb_sched_claim.sv
 ../../../rtl/top/cb_sched.sv
 cb_sched_tb.sv

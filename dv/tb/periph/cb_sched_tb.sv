@@ -22,7 +22,20 @@ module cb_sched_tb #(
   logic queue_full;
   logic doorbell;
   logic doorbell_done;
-  logic [1:0] doorbell_result;
+  logic [2:0] doorbell_result;
+  logic stage_err;
+  logic claim_valid;
+  logic [FillTagW-1:0] claim_tag;
+  logic [ClaimCountW-1:0] claim_ahead;
+  logic [QueueIdxW-1:0] claim_pos;
+  logic [QueueDepth-1:0] claim_behind;
+  logic [OwedDepth-1:0] owed_valid;
+  logic [OwedDepth-1:0][FillTagW-1:0] owed_tag;
+  logic abort;
+  logic [JobTagW-1:0] abort_tag;
+  logic [MaxRobEntries-1:0] kill_mask;
+  logic job_done;
+  logic evt_aborted;
   logic [7:0] doorbell_pairs_m1;
   logic [2:0] queue_count;
   logic [1:0] slot_full;
@@ -65,6 +78,7 @@ module cb_sched_tb #(
       .stage_wdata_i      (stage_wdata),
       .queue_full_o       (queue_full),
       .doorbell_i         (doorbell),
+      .stage_err_i        (stage_err),
       .doorbell_done_o    (doorbell_done),
       .doorbell_result_o  (doorbell_result),
       .doorbell_pairs_m1_o(doorbell_pairs_m1),
@@ -80,6 +94,16 @@ module cb_sched_tb #(
       .bind_slot_o        (bind_slot),
       .release_o          (release_pulse),
       .release_slot_o     (release_slot),
+      .claim_valid_o      (claim_valid),
+      .claim_tag_o        (claim_tag),
+      .claim_ahead_o      (claim_ahead),
+      .claim_pos_o        (claim_pos),
+      .claim_behind_o     (claim_behind),
+      .owed_valid_i       (owed_valid),
+      .owed_tag_i         (owed_tag),
+      .abort_i            (abort),
+      .abort_tag_i        (abort_tag),
+      .kill_mask_o        (kill_mask),
       .snap_i             (snap),
       .snap_take_o        (snap_take),
       .pair_valid_o       (pair_valid),
@@ -96,6 +120,8 @@ module cb_sched_tb #(
       .rec_ready_i        (rec_ready),
       .rec_o              (rec),
       .rec_last_o         (rec_last),
+      .job_done_i         (job_done),
+      .evt_aborted_o      (evt_aborted),
       .pending_o          (pending),
       .busy_o             (busy)
   );
@@ -142,6 +168,9 @@ module cb_sched_tb #(
   } fill_t;
 
   expect_t expected[$];
+  int unsigned done_due[$];
+  logic [15:0] done_tags[$];
+  bit live[logic [15:0]];
   fill_t fills[$];
   job_t staged;
   core_t cores[NumCores];
@@ -326,7 +355,7 @@ module cb_sched_tb #(
     stage_we = 1'b0;
   endtask
 
-  task automatic ring_doorbell(output logic [1:0] result, output logic [7:0] pairs_m1);
+  task automatic ring_doorbell(output logic [2:0] result, output logic [7:0] pairs_m1);
     int unsigned waited;
     doorbell = 1'b1;
     @(negedge clk);
@@ -344,9 +373,9 @@ module cb_sched_tb #(
 
   // Stage a job, rewriting the header words only when they changed
   task automatic post_job(input job_t job, input bit skip_one_cand, input bit expect_full);
-    logic [1:0] result;
+    logic [2:0] result;
     logic [7:0] pairs_m1;
-    logic [1:0] expected_result;
+    logic [2:0] expected_result;
     int unsigned pairs;
     bit header_ok;
     int unsigned skipped;
@@ -378,20 +407,20 @@ module cb_sched_tb #(
     header_ok = (job.list_size != 0) && (job.cand_count >= 1) && (job.cand_count <= 256)
         && (job.rnti_count >= 1) && (job.rnti_count <= 8) && !skip_one_cand && (pairs >= 1)
         && (pairs <= 256);
-    expected_result = expect_full ? 2'd2 : (header_ok ? 2'd1 : 2'd3);
+    expected_result = expect_full ? 3'd2 : (header_ok ? 3'd1 : 3'd3);
     ring_doorbell(result, pairs_m1);
     if (result != expected_result) begin
       fail($sformatf(
            "doorbell of job %h: result %0d, expected %0d", job.job_tag, result, expected_result));
     end
-    if (result == 2'd1) begin
+    if (result == 3'd1) begin
       if (pairs_m1 != 8'(pairs - 1))
         fail($sformatf("pair count %0d, expected %0d", pairs_m1 + 1, pairs));
       expect_job(job, pairs);
       fills.push_back('{job.fill_tag, job.unit_count});
       next_fill_tag++;
       accepted++;
-    end else if (result == 2'd2) begin
+    end else if (result == 3'd2) begin
       refused_full++;
     end else begin
       refused_header++;
@@ -511,6 +540,23 @@ module cb_sched_tb #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Write responses: a job is done some cycles after its last record left
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready && rec_last) begin
+      done_due.push_back(cycle + 2 + (rec.job_tag % 37));
+      done_tags.push_back(rec.job_tag);
+    end
+  end
+
+  always @(negedge clk) begin
+    job_done <= 1'b0;
+    if (rst_n && done_due.size() != 0 && done_due[0] <= cycle) begin
+      void'(done_due.pop_front());
+      live.delete(done_tags.pop_front());
+      job_done <= 1'b1;
+    end
+  end
+
   // Stop a hung test on the cycle count
   always @(posedge clk) begin
     if (cycle == WatchdogCycles) begin
@@ -549,6 +595,11 @@ module cb_sched_tb #(
   // Clear the fake slots, cores and expectations as the peers reset
   task automatic reset_peers();
     expected.delete();
+    done_due.delete();
+    done_tags.delete();
+    live.delete();
+    job_done = 1'b0;
+    abort = 1'b0;
     fills.delete();
     dispatched_gen.delete();
     for (int unsigned core = 0; core < NumCores; core++) begin
@@ -600,6 +651,12 @@ module cb_sched_tb #(
     stage_word = '0;
     stage_wdata = '0;
     doorbell = 1'b0;
+    stage_err = 1'b0;
+    abort = 1'b0;
+    abort_tag = '0;
+    owed_valid = '0;
+    owed_tag = '0;
+    job_done = 1'b0;
     slot_full = '0;
     slot_bound = '0;
     slot_tag = '0;
@@ -669,6 +726,7 @@ module cb_sched_tb #(
       start_results = results_taken;
       for (int unsigned index = 0; index < QueueDepth - 1; index++) begin
         job = random_job(10);
+        job.cand_count = 10;
         job.unit_count = 64;
         job.sizes[0] = {1'b1, 22'd0, 1'b1, 8'd0};
         for (int unsigned cand = 0; cand < job.cand_count; cand++) begin
