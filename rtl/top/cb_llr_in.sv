@@ -8,36 +8,45 @@ module cb_llr_in
     parameter int unsigned NumCores  = 1,
     parameter int unsigned SlotUnits = 64
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              s_axis_tvalid_i,
-    output logic                              s_axis_tready_o,
-    input  logic [LlrBeatW-1:0]               s_axis_tdata_i,
-    input  logic [FillTagW-1:0]               s_axis_tuser_i,
-    input  logic                              s_axis_tlast_i,
-    input  logic                              stop_i,
-    output logic                              fill_active_o,
-    output logic [         1:0]               slot_full_o,
-    output logic [         1:0]               slot_bound_o,
-    output logic [         1:0][FillTagW-1:0] slot_tag_o,
-    output logic [         1:0][   UnitW-1:0] slot_units_o,
-    output logic                              slot_older_o,
-    input  logic                              head_wait_i,
-    input  logic [FillTagW-1:0]               head_tag_i,
-    input  logic                              bind_i,
-    input  logic                              bind_slot_i,
-    input  logic                              release_i,
-    input  logic                              release_slot_i,
-    output logic                              err_overflow_o,
-    output logic                              err_partial_o,
-    output logic                              err_orphan_o,
-    input  logic [NumCores-1:0]               gather_req_i,
-    output logic [NumCores-1:0]               gather_gnt_o,
-    input  logic [NumCores-1:0]               gather_slot_i,
-    input  logic [NumCores-1:0][   UnitW-1:0] gather_unit_i,
-    input  logic [NumCores-1:0][         2:0] gather_beat_i,
-    output logic [NumCores-1:0]               gather_rvalid_o,
-    output logic [LlrBeatW-1:0]               gather_rdata_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 s_axis_tvalid_i,
+    output logic                                 s_axis_tready_o,
+    input  logic [   LlrBeatW-1:0]               s_axis_tdata_i,
+    input  logic [   FillTagW-1:0]               s_axis_tuser_i,
+    input  logic                                 s_axis_tlast_i,
+    input  logic                                 stop_i,
+    output logic                                 fill_active_o,
+    output logic [            1:0]               slot_full_o,
+    output logic [            1:0]               slot_bound_o,
+    output logic [            1:0][FillTagW-1:0] slot_tag_o,
+    output logic [            1:0][   UnitW-1:0] slot_units_o,
+    output logic                                 slot_older_o,
+    input  logic                                 head_wait_i,
+    input  logic [   FillTagW-1:0]               head_tag_i,
+    input  logic                                 bind_i,
+    input  logic                                 bind_slot_i,
+    input  logic                                 release_i,
+    input  logic                                 release_slot_i,
+    input  logic                                 claim_valid_i,
+    input  logic [   FillTagW-1:0]               claim_tag_i,
+    input  logic [ClaimCountW-1:0]               claim_ahead_i,
+    input  logic [  QueueIdxW-1:0]               claim_pos_i,
+    input  logic [ QueueDepth-1:0]               claim_behind_i,
+    input  logic                                 owed_clear_i,
+    output logic [  OwedDepth-1:0]               owed_valid_o,
+    output logic [  OwedDepth-1:0][FillTagW-1:0] owed_tag_o,
+    output logic                                 owed_nonempty_o,
+    output logic                                 err_overflow_o,
+    output logic                                 err_partial_o,
+    output logic                                 err_orphan_o,
+    input  logic [   NumCores-1:0]               gather_req_i,
+    output logic [   NumCores-1:0]               gather_gnt_o,
+    input  logic [   NumCores-1:0]               gather_slot_i,
+    input  logic [   NumCores-1:0][   UnitW-1:0] gather_unit_i,
+    input  logic [   NumCores-1:0][         2:0] gather_beat_i,
+    output logic [   NumCores-1:0]               gather_rvalid_o,
+    output logic [   LlrBeatW-1:0]               gather_rdata_o
 );
 
   localparam int unsigned SlotRows = SlotUnits * BeatsPerUnit;
@@ -75,6 +84,27 @@ module cb_llr_in
   logic [UnitW-1:0] units_after_beat;
   logic fill_done;
   logic [LlrBeatW-1:0] beat_data;
+  logic fill_discard_q;
+  logic fill_start;
+  logic discard_now;
+  logic store_beat;
+
+  // Owed fills, oldest first
+  logic [OwedDepth-1:0] owed_valid_d, owed_valid_q;
+  logic [OwedDepth-1:0][FillTagW-1:0] owed_tag_d, owed_tag_q;
+  logic [OwedDepth-1:0][ClaimCountW-1:0] owed_count_d, owed_count_q;
+  logic [OwedDepth-1:0][QueueDepth-1:0] owed_later_d, owed_later_q;
+  logic [OwedDepth-1:0] start_owed;
+  logic start_consume;
+
+  // Claim of an expired job
+  logic [ClaimCountW-1:0] claim_position;
+  logic [1:0] claim_present;
+  logic [2:0] present_fill;
+  logic [ClaimCountW-1:0] present_count;
+  logic [1:0] claim_drop_slot;
+  logic claim_drop_fill;
+  logic claim_insert;
 
   // Write stage
   logic write_valid_q;
@@ -122,8 +152,12 @@ module cb_llr_in
   // Accept beats
   assign occupied[0] = full_q[0] || (fill_active_q && !fill_slot_q);
   assign occupied[1] = full_q[1] || (fill_active_q && fill_slot_q);
-  assign s_axis_tready_o = ready_en_q && (fill_active_q || (!stop_i && !(&occupied)));
+  // Hold the first beat of a fill back while a claim is matched, because the
+  // claim counts the fills that have started
+  assign s_axis_tready_o = ready_en_q
+      && (fill_active_q || (!stop_i && !(&occupied) && !claim_valid_i));
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
+  assign fill_start = beat_fire && !fill_active_q;
 
   assign current_slot = fill_active_q ? fill_slot_q : occupied[0];
   assign current_tag = fill_active_q ? fill_tag_q : s_axis_tuser_i;
@@ -131,6 +165,8 @@ module cb_llr_in
   assign unit_done = beat_in_slot && (fill_beat_q == LastBeat);
   assign units_after_beat = fill_units_q + UnitW'(unit_done);
   assign fill_done = beat_fire && s_axis_tlast_i;
+  assign discard_now = fill_active_q ? (fill_discard_q || claim_drop_fill) : start_consume;
+  assign store_beat = beat_in_slot && !discard_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,7 +177,9 @@ module cb_llr_in
       fill_beat_q <= '0;
       fill_units_q <= '0;
       fill_overflow_q <= 1'b0;
+      fill_discard_q <= 1'b0;
     end else if (beat_fire) begin
+      fill_discard_q <= discard_now && !s_axis_tlast_i;
       fill_active_q <= !s_axis_tlast_i;
       fill_slot_q <= current_slot;
       fill_tag_q <= current_tag;
@@ -156,6 +194,8 @@ module cb_llr_in
         fill_units_q <= units_after_beat;
         fill_overflow_q <= fill_overflow_q || !beat_in_slot;
       end
+    end else if (claim_drop_fill) begin
+      fill_discard_q <= 1'b1;
     end
   end
 
@@ -179,7 +219,7 @@ module cb_llr_in
       write_slot_q  <= 1'b0;
       write_row_q   <= '0;
     end else begin
-      write_valid_q <= beat_fire && beat_in_slot;
+      write_valid_q <= beat_fire && store_beat;
       write_slot_q  <= current_slot;
       write_row_q   <= RowW'(fill_row_q);
     end
@@ -206,9 +246,141 @@ module cb_llr_in
     end
   end
 
+  // Match a starting fill against the owed list
+  always_comb begin
+    start_owed = '0;
+    for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+      if (owed_valid_q[entry] && (owed_tag_q[entry] == s_axis_tuser_i)
+          && (owed_count_q[entry] == '0) && (start_owed == '0)) begin
+        start_owed[entry] = 1'b1;
+      end
+    end
+  end
+
+  assign start_consume = fill_start && (start_owed != '0);
+
+  // Place a claim among the fills with its tag that have not been bound, in
+  // arrival order: the older slot, the newer slot, then the fill in progress
+  always_comb begin
+    claim_position = claim_ahead_i;
+    for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+      if (owed_valid_q[entry] && (owed_tag_q[entry] == claim_tag_i)
+          && owed_later_q[entry][claim_pos_i]) begin
+        claim_position = claim_position + 1'b1;
+      end
+    end
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      claim_present[slot] = full_q[slot] && !bound_q[slot] && (tag_q[slot] == claim_tag_i);
+    end
+    present_fill = {
+      fill_active_q && !fill_discard_q && (fill_tag_q == claim_tag_i),
+      claim_present[!older_q],
+      claim_present[older_q]
+    };
+    present_count = ClaimCountW'(present_fill[0]) + ClaimCountW'(present_fill[1])
+        + ClaimCountW'(present_fill[2]);
+    claim_drop_slot = '0;
+    claim_drop_fill = 1'b0;
+    claim_insert = 1'b0;
+    if (claim_valid_i) begin
+      logic [ClaimCountW-1:0] seen;
+      seen = '0;
+      claim_insert = claim_position >= present_count;
+      for (int unsigned order = 0; order < 3; order++) begin
+        if (present_fill[order]) begin
+          if (seen == claim_position) begin
+            unique case (order)
+              0: claim_drop_slot[older_q] = 1'b1;
+              1: claim_drop_slot[!older_q] = 1'b1;
+              default: claim_drop_fill = 1'b1;
+            endcase
+          end
+          seen = seen + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep the owed list: insert claims whose fill has not arrived, evicting the
+  // oldest when full, and retire an entry when its fill starts
+  always_comb begin
+    logic placed;
+    placed = 1'b0;
+    owed_valid_d = owed_valid_q;
+    owed_tag_d = owed_tag_q;
+    owed_count_d = owed_count_q;
+    owed_later_d = owed_later_q;
+
+    if (fill_start) begin
+      for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+        if (owed_valid_q[entry] && (owed_tag_q[entry] == s_axis_tuser_i)
+            && (owed_count_q[entry] != '0)) begin
+          owed_count_d[entry] = owed_count_q[entry] - 1'b1;
+        end
+      end
+      for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+        if ((start_owed & ((OwedDepth'(1) << entry) - 1'b1 | (OwedDepth'(1) << entry))) != '0) begin
+          if (entry + 1 < OwedDepth) begin
+            owed_valid_d[entry] = owed_valid_d[entry+1];
+            owed_tag_d[entry]   = owed_tag_d[entry+1];
+            owed_count_d[entry] = owed_count_d[entry+1];
+            owed_later_d[entry] = owed_later_d[entry+1];
+          end else begin
+            owed_valid_d[entry] = 1'b0;
+          end
+        end
+      end
+    end
+
+    if (owed_clear_i) begin
+      owed_valid_d = '0;
+    end
+
+    if (claim_insert) begin
+      if (&owed_valid_d) begin
+        for (int unsigned entry = 0; entry + 1 < OwedDepth; entry++) begin
+          owed_tag_d[entry]   = owed_tag_d[entry+1];
+          owed_count_d[entry] = owed_count_d[entry+1];
+          owed_later_d[entry] = owed_later_d[entry+1];
+        end
+        owed_tag_d[OwedDepth-1]   = claim_tag_i;
+        owed_count_d[OwedDepth-1] = claim_position - present_count;
+        owed_later_d[OwedDepth-1] = claim_behind_i;
+      end else begin
+        for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+          if (!placed && !owed_valid_d[entry]) begin
+            placed = 1'b1;
+            owed_valid_d[entry] = 1'b1;
+            owed_tag_d[entry] = claim_tag_i;
+            owed_count_d[entry] = claim_position - present_count;
+            owed_later_d[entry] = claim_behind_i;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_valid_q <= '0;
+      owed_tag_q   <= '0;
+      owed_count_q <= '0;
+      owed_later_q <= '0;
+    end else begin
+      owed_valid_q <= owed_valid_d;
+      owed_tag_q   <= owed_tag_d;
+      owed_count_q <= owed_count_d;
+      owed_later_q <= owed_later_d;
+    end
+  end
+
+  assign owed_valid_o = owed_valid_q;
+  assign owed_tag_o = owed_tag_q;
+  assign owed_nonempty_o = |owed_valid_q;
+
   // Update slot state
   always_comb begin
-    full_d  = full_q & ~drop;
+    full_d  = full_q & ~drop & ~claim_drop_slot;
     bound_d = bound_q;
     older_d = older_q;
     if (release_i) begin
@@ -218,7 +390,7 @@ module cb_llr_in
     if (bind_i) begin
       bound_d[bind_slot_i] = 1'b1;
     end
-    if (fill_done) begin
+    if (fill_done && !discard_now) begin
       full_d[current_slot] = 1'b1;
       bound_d[current_slot] = 1'b0;
       older_d = full_d[!current_slot] ? !current_slot : current_slot;
@@ -236,7 +408,7 @@ module cb_llr_in
       full_q  <= full_d;
       bound_q <= bound_d;
       older_q <= older_d;
-      if (fill_done) begin
+      if (fill_done && !discard_now) begin
         tag_q[current_slot]   <= current_tag;
         units_q[current_slot] <= units_after_beat;
       end
@@ -362,8 +534,8 @@ module cb_llr_in
       partial_q  <= 1'b0;
       orphan_q   <= 1'b0;
     end else begin
-      overflow_q <= beat_fire && !beat_in_slot && !fill_overflow_q;
-      partial_q  <= fill_done && (fill_beat_q != LastBeat);
+      overflow_q <= beat_fire && !beat_in_slot && !fill_overflow_q && !discard_now;
+      partial_q  <= fill_done && (fill_beat_q != LastBeat) && !discard_now;
       orphan_q   <= |drop;
     end
   end
@@ -398,6 +570,15 @@ module cb_llr_in
   `CB_ASSERT(GatherBound, any_grant |-> bound_q[grant_slot])
   `CB_ASSERT(GatherInRange,
              any_grant |-> 32'(grant_unit) < SlotUnits && 32'(grant_beat) < BeatsPerUnit)
+  `CB_ASSERT(NoClaimWhileBinding, claim_valid_i |-> !bind_i && !head_wait_i)
+  `CB_ASSERT(NoFillStartAtClaim, fill_start |-> !claim_valid_i)
+  `CB_ASSERT(OwedCompact, (owed_valid_q & (owed_valid_q + 1'b1)) == '0)
+  `CB_ASSERT(OneClaimTarget, $onehot0({claim_drop_slot, claim_drop_fill, claim_insert}))
+  `CB_ASSERT(DropOnlyUnbound, (claim_drop_slot & bound_q) == '0)
+  `CB_COVER(OwedFillDropped, start_consume)
+  `CB_COVER(ClaimDropsSlot, claim_drop_slot != '0)
+  `CB_COVER(ClaimDropsFill, claim_drop_fill)
+  `CB_COVER(OwedEviction, claim_insert && (&owed_valid_q))
   `CB_COVER(OrphanAtBind, bind_drop)
   `CB_COVER(OrphanWhileWaiting, wait_drop)
   `CB_COVER(Overflow, overflow_q)

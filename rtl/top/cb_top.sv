@@ -112,6 +112,7 @@ module cb_top
   logic          [    OwedDepth-1:0]                  owed_valid;
   logic          [    OwedDepth-1:0][   FillTagW-1:0] owed_tag;
   logic          [MaxRobEntries-1:0]                  kill_mask;
+  logic                                               owed_nonempty;
   logic                                               evt_aborted;
 
   // Table store
@@ -278,6 +279,15 @@ module cb_top
       .bind_slot_i    (bind_slot),
       .release_i      (slot_release),
       .release_slot_i (slot_release_slot),
+      .claim_valid_i  (claim_valid),
+      .claim_tag_i    (claim_tag),
+      .claim_ahead_i  (claim_ahead),
+      .claim_pos_i    (claim_pos),
+      .claim_behind_i (claim_behind),
+      .owed_clear_i   (1'b0),
+      .owed_valid_o   (owed_valid),
+      .owed_tag_o     (owed_tag),
+      .owed_nonempty_o(owed_nonempty),
       .err_overflow_o (err_overflow),
       .err_partial_o  (err_partial),
       .err_orphan_o   (err_orphan),
@@ -430,13 +440,9 @@ module cb_top
       .m_axi_bresp_i   (m_axi_bresp)
   );
 
-  // The owed-fill list and the core kill are not connected until the ingest and
-  // the core slice take them
-  assign owed_valid = '0;
-  assign owed_tag = '0;
-  assign unused_control = ^{
-    sched_busy, doorbell_result[2], claim_valid, claim_tag, claim_ahead, claim_pos, claim_behind, kill_mask
-  };
+  // The kill mask and the owed-list status wait for the core slice and the new
+  // register ports
+  assign unused_control = ^{sched_busy, doorbell_result[2], owed_nonempty, kill_mask};
 
   // Decoder cores
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core

@@ -41,6 +41,15 @@ module cb_llr_in_tb #(
   logic [NumCores-1:0][2:0] gather_beat;
   logic [NumCores-1:0] gather_rvalid;
   logic [LlrBeatW-1:0] gather_rdata;
+  logic claim_valid;
+  logic [FillTagW-1:0] claim_tag;
+  logic [ClaimCountW-1:0] claim_ahead;
+  logic [QueueIdxW-1:0] claim_pos;
+  logic [QueueDepth-1:0] claim_behind;
+  logic owed_clear;
+  logic [OwedDepth-1:0] owed_valid;
+  logic [OwedDepth-1:0][FillTagW-1:0] owed_tag;
+  logic owed_nonempty;
 
   cb_llr_in #(
       .NumCores (NumCores),
@@ -66,6 +75,15 @@ module cb_llr_in_tb #(
       .bind_slot_i    (bind_slot),
       .release_i      (release_pulse),
       .release_slot_i (release_slot),
+      .claim_valid_i  (claim_valid),
+      .claim_tag_i    (claim_tag),
+      .claim_ahead_i  (claim_ahead),
+      .claim_pos_i    (claim_pos),
+      .claim_behind_i (claim_behind),
+      .owed_clear_i   (owed_clear),
+      .owed_valid_o   (owed_valid),
+      .owed_tag_o     (owed_tag),
+      .owed_nonempty_o(owed_nonempty),
       .err_overflow_o (err_overflow),
       .err_partial_o  (err_partial),
       .err_orphan_o   (err_orphan),
@@ -520,6 +538,12 @@ module cb_llr_in_tb #(
     release_slot = 1'b0;
     head_wait = 1'b0;
     head_tag = '0;
+    claim_valid = 1'b0;
+    claim_tag = '0;
+    claim_ahead = '0;
+    claim_pos = '0;
+    claim_behind = '0;
+    owed_clear = 1'b0;
     gather_req = '0;
     gather_slot = '0;
     gather_unit = '0;
@@ -577,8 +601,273 @@ module cb_llr_in_tb #(
     end
   endtask
 
+  // Owed fills, directed. The stream, claims and binds are driven here
+  // directly, one negedge at a time, with the random traffic stopped.
+  int unsigned owed_orphans;
+
+  always @(posedge clk) begin
+    if (rst_n && err_orphan) owed_orphans++;
+  end
+
+  task automatic idle_inputs();
+    tvalid = 1'b0;
+    tlast = 1'b0;
+    stop = 1'b0;
+    bind_pulse = 1'b0;
+    release_pulse = 1'b0;
+    head_wait = 1'b0;
+    claim_valid = 1'b0;
+    owed_clear = 1'b0;
+    gather_req = '0;
+  endtask
+
+  // Send beats of a fill, waiting for tready. The fill ends with tlast when
+  // last is set.
+  task automatic send_beats(input logic [FillTagW-1:0] tag, input int unsigned beats,
+                            input bit last);
+    for (int unsigned beat = 0; beat < beats; beat++) begin
+      tvalid = 1'b1;
+      tdata  = random_beat();
+      tuser  = tag;
+      tlast  = last && (beat + 1 == beats);
+      @(posedge clk);
+      while (!tready) @(posedge clk);
+      @(negedge clk);
+    end
+    tvalid = 1'b0;
+    tlast  = 1'b0;
+  endtask
+
+  task automatic send_fill(input logic [FillTagW-1:0] tag, input int unsigned units);
+    send_beats(tag, units * BeatsPerUnit, 1'b1);
+  endtask
+
+  task automatic post_claim(input logic [FillTagW-1:0] tag, input int unsigned ahead,
+                            input int unsigned pos, input logic [QueueDepth-1:0] behind);
+    claim_valid = 1'b1;
+    claim_tag = tag;
+    claim_ahead = ClaimCountW'(ahead);
+    claim_pos = QueueIdxW'(pos);
+    claim_behind = behind;
+    @(negedge clk);
+    claim_valid = 1'b0;
+  endtask
+
+  task automatic bind_head(input logic [FillTagW-1:0] tag);
+    int found;
+    found = -1;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (slot_full[slot] && !slot_bound[slot] && slot_tag[slot] == tag && found < 0) found = slot;
+    end
+    if (found < 0) begin
+      fail($sformatf("no unbound fill %h to bind", tag));
+      return;
+    end
+    head_wait = 1'b1;
+    head_tag = tag;
+    bind_pulse = 1'b1;
+    bind_slot = 1'(found);
+    @(negedge clk);
+    head_wait = 1'b0;
+    bind_pulse = 1'b0;
+  endtask
+
+  task automatic release_bound();
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (slot_bound[slot]) begin
+        release_pulse = 1'b1;
+        release_slot  = 1'(slot);
+        @(negedge clk);
+        release_pulse = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic int unsigned slots_with(input logic [FillTagW-1:0] tag);
+    int unsigned count;
+    count = 0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (slot_full[slot] && slot_tag[slot] == tag) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned owed_with(input logic [FillTagW-1:0] tag);
+    int unsigned count;
+    count = 0;
+    for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+      if (owed_valid[entry] && owed_tag[entry] == tag) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic expect_state(input string step, input logic [FillTagW-1:0] tag,
+                              input int unsigned slots, input int unsigned owed);
+    if (slots_with(tag) != slots || owed_with(tag) != owed) begin
+      fail($sformatf("%s: tag %h in %0d slots and %0d owed entries, expected %0d and %0d", step,
+                     tag, slots_with(tag), owed_with(tag), slots, owed));
+    end
+    if (owed_nonempty !== (owed_valid != '0)) fail($sformatf("%s: owed_nonempty differs", step));
+  endtask
+
+  task automatic empty_slots();
+    release_bound();
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (slot_full[slot] && !slot_bound[slot]) begin
+        bind_head(slot_tag[slot]);
+        release_bound();
+      end
+    end
+    owed_clear = 1'b1;
+    @(negedge clk);
+    owed_clear = 1'b0;
+    if (slot_full != '0 || owed_valid != '0) fail("slots or owed list not empty between cases");
+  endtask
+
+  task automatic run_owed_cases();
+    logic [FillTagW-1:0] tag;
+    int unsigned orphans_before;
+    idle_inputs();
+    @(negedge clk);
+    orphans_before = owed_orphans;
+
+    // Abort before the fill arrives, then the fill arrives and is dropped
+    tag = 8'hA1;
+    post_claim(tag, 0, 0, '0);
+    expect_state("claim before fill", tag, 0, 1);
+    fork
+      send_fill(tag, 3);
+      begin
+        repeat (4) @(negedge clk);
+        if (!fill_active) fail("owed fill not active while it streams");
+      end
+    join
+    @(negedge clk);
+    expect_state("owed fill arrived", tag, 0, 0);
+
+    // A later job reusing the fill tag gets its fill into a slot
+    send_fill(tag, 2);
+    @(negedge clk);
+    expect_state("tag reused", tag, 1, 0);
+    empty_slots();
+    $display("cb_llr_in_tb: owed fill dropped on arrival, tag reused");
+
+    // Fill complete in a slot at the abort: the slot is emptied
+    tag = 8'hA2;
+    send_fill(tag, 2);
+    @(negedge clk);
+    expect_state("fill in slot", tag, 1, 0);
+    post_claim(tag, 0, 0, '0);
+    expect_state("claim empties slot", tag, 0, 0);
+    empty_slots();
+
+    // Fill arriving at the abort, paused with STOP set: taken up to tlast and dropped
+    tag = 8'hA3;
+    send_beats(tag, 5, 1'b0);
+    stop = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!fill_active) fail("paused fill with STOP set does not keep fill_active");
+    post_claim(tag, 0, 0, '0);
+    repeat (3) @(negedge clk);
+    if (!fill_active) fail("paused dropped fill does not keep fill_active");
+    expect_state("claim on arriving fill", tag, 0, 0);
+    send_beats(tag, 9, 1'b1);
+    @(negedge clk);
+    stop = 1'b0;
+    if (fill_active) fail("fill_active after tlast");
+    expect_state("arriving fill dropped", tag, 0, 0);
+    empty_slots();
+    $display("cb_llr_in_tb: fill in a slot and fill in progress dropped at the claim");
+
+    // Two queued jobs with one fill tag, the later aborted
+    tag = 8'hA4;
+    post_claim(tag, 1, 1, '0);
+    expect_state("later claim", tag, 0, 1);
+    send_fill(tag, 2);
+    @(negedge clk);
+    expect_state("first fill kept", tag, 1, 1);
+    bind_head(tag);
+    send_fill(tag, 2);
+    @(negedge clk);
+    expect_state("second fill dropped", tag, 1, 0);
+    empty_slots();
+
+    // Both aborted, the later first
+    tag = 8'hA5;
+    post_claim(tag, 1, 1, '0);
+    post_claim(tag, 0, 0, '0);
+    expect_state("two claims", tag, 0, 2);
+    send_fill(tag, 1);
+    send_fill(tag, 1);
+    @(negedge clk);
+    expect_state("both fills dropped", tag, 0, 0);
+
+    // Both aborted, the earlier first
+    tag = 8'hA6;
+    post_claim(tag, 0, 0, 4'b0010);
+    post_claim(tag, 0, 1, '0);
+    expect_state("two claims, earlier first", tag, 0, 2);
+    send_fill(tag, 1);
+    @(negedge clk);
+    expect_state("one of two dropped", tag, 0, 1);
+    send_fill(tag, 1);
+    @(negedge clk);
+    expect_state("both dropped", tag, 0, 0);
+    send_fill(tag, 1);
+    @(negedge clk);
+    expect_state("third fill kept", tag, 1, 0);
+    empty_slots();
+
+    // Two fills in the slots and the later job aborted: the newer fill goes
+    tag = 8'hA7;
+    send_fill(tag, 1);
+    send_fill(tag, 2);
+    @(negedge clk);
+    post_claim(tag, 1, 1, '0);
+    expect_state("newer of two dropped", tag, 1, 0);
+    if (slot_units[slot_full[0] ? 0 : 1] != UnitW'(1)) fail("the older fill was dropped");
+    empty_slots();
+    $display("cb_llr_in_tb: claims of two jobs on one fill tag");
+
+    // OWED_CLEAR: the fill is then taken as if the job had never been posted
+    tag = 8'hA8;
+    post_claim(tag, 0, 0, '0);
+    owed_clear = 1'b1;
+    @(negedge clk);
+    owed_clear = 1'b0;
+    expect_state("cleared", tag, 0, 0);
+    send_fill(tag, 1);
+    @(negedge clk);
+    expect_state("fill after clear", tag, 1, 0);
+    empty_slots();
+
+    // A fifth claim evicts the oldest
+    for (int unsigned index = 0; index < OwedDepth + 1; index++) begin
+      post_claim(8'hB0 + 8'(index), 0, 0, '0);
+    end
+    expect_state("evicted", 8'hB0, 0, 0);
+    for (int unsigned index = 1; index < OwedDepth + 1; index++) begin
+      expect_state("kept", 8'hB0 + 8'(index), 0, 1);
+    end
+    send_fill(8'hB0, 1);
+    @(negedge clk);
+    expect_state("evicted claim's fill", 8'hB0, 1, 0);
+    empty_slots();
+    $display("cb_llr_in_tb: owed list clear and eviction");
+
+    // Reset with entries on the list
+    post_claim(8'hC0, 0, 0, '0);
+    apply_reset();
+    idle_inputs();
+    @(negedge clk);
+    if (owed_valid != '0 || owed_nonempty) fail("owed list survives reset");
+
+    if (owed_orphans != orphans_before) fail("an owed fill raised an orphan error");
+  endtask
+
   initial begin
     errors = 0;
+    owed_orphans = 0;
     cycle = 0;
     latency = -1;
     order_count = 0;
@@ -609,6 +898,8 @@ module cb_llr_in_tb #(
     make_plan();
     run(MaxCycles, 1'b1);
     run(10, 1'b0);
+
+    run_owed_cases();
 
     $display(
         "cb_llr_in_tb: %0d fills, %0d binds, %0d gathers, %0d orphans, %0d overflows, %0d partial",
