@@ -144,6 +144,7 @@ module cb_sched_tb #(
     logic [15:0] rntis[MaxRntis];
     logic [31:0] cands[MaxCands];
     int unsigned unit_count;
+    logic [30:0] deadline;
   } job_t;
 
   // Expected record, with the fields a fake core fills marked by valid
@@ -160,6 +161,8 @@ module cb_sched_tb #(
     int unsigned gather_at;
     int unsigned result_at;
     bit gathered;
+    bit kill_seen;
+    int unsigned kill_at;
   } core_t;
 
   typedef struct {
@@ -169,6 +172,7 @@ module cb_sched_tb #(
 
   expect_t expected[$];
   int unsigned done_due[$];
+  int unsigned done_delay;
   logic [15:0] done_tags[$];
   bit live[logic [15:0]];
   fill_t fills[$];
@@ -176,6 +180,21 @@ module cb_sched_tb #(
   core_t cores[NumCores];
   bit core_busy[NumCores];
   logic [GenerationW-1:0] dispatched_gen[logic [23:0]];
+  int unsigned dispatch_cycle[logic [23:0]];
+  core_result_t returned[logic [23:0]];
+  int expiry[logic [15:0]];
+  bit skipped_seen[logic [15:0]];
+  int unsigned last_dispatch[logic [15:0]];
+  int unsigned claims_seen;
+  int unsigned aborted_records;
+  int unsigned skipped_records;
+  int unsigned aborted_events;
+  int unsigned kills;
+  int unsigned refused_live;
+  int unsigned refused_owed;
+  int unsigned refused_staging;
+  int unsigned extra_core_latency;
+  int unsigned kill_delay_max;
   int unsigned slot_order[2];
   int unsigned slot_gathers[2];
   int unsigned order_count;
@@ -234,6 +253,17 @@ module cb_sched_tb #(
         desc.pbch,
         desc.last_pair
     );
+    return value;
+  endfunction
+
+  // Result of a pair that a kill ended
+  function automatic core_result_t aborted_result(input pair_desc_t desc);
+    core_result_t value;
+    value = '0;
+    value.status = STATUS_ABORTED;
+    value.rnti_idx = 4'hf;
+    value.cycles = CyclesW'(desc.pair_num + 1);
+    value.generation = desc.snap.generation;
     return value;
   endfunction
 
@@ -327,6 +357,7 @@ module cb_sched_tb #(
     job.force_set  = $urandom_range(1);
     job.forced_set = 4'($urandom);
     job.unit_count = $urandom_range(1, 64);
+    job.deadline = '0;
     for (int unsigned size = 0; size < NumSizes; size++) begin
       int unsigned a;
       a = ($urandom_range(9) == 0) ? $urandom_range(0, 255) : $urandom_range(1, 140);
@@ -355,7 +386,8 @@ module cb_sched_tb #(
     stage_we = 1'b0;
   endtask
 
-  task automatic ring_doorbell(output logic [2:0] result, output logic [7:0] pairs_m1);
+  task automatic ring_doorbell(output logic [2:0] result, output logic [7:0] pairs_m1,
+                              output int unsigned accept_cycle);
     int unsigned waited;
     doorbell = 1'b1;
     @(negedge clk);
@@ -367,9 +399,18 @@ module cb_sched_tb #(
       end
       @(negedge clk);
     end
-    result   = doorbell_result;
+    result = doorbell_result;
     pairs_m1 = doorbell_pairs_m1;
+    accept_cycle = cycle - 1;
+    stage_err = 1'b0;
   endtask
+
+  function automatic bit fill_tag_owed(input logic [7:0] tag);
+    for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
+      if (owed_valid[entry] && owed_tag[entry] == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Stage a job, rewriting the header words only when they changed
   task automatic post_job(input job_t job, input bit skip_one_cand, input bit expect_full);
@@ -379,13 +420,17 @@ module cb_sched_tb #(
     int unsigned pairs;
     bit header_ok;
     int unsigned skipped;
+    int unsigned accept_cycle;
+    bit live_before;
+    bit live_after;
+    bit staging_error;
 
     if (!expect_full) begin
       stage_write(0, {6'd0, job.list_size, job.fill_tag, job.job_tag});
       stage_write(
           1, {
           job.forced_set, 3'd0, job.force_set, 4'd0, 4'(job.rnti_count), 7'd0, 9'(job.cand_count)});
-      stage_write(2, 32'($urandom));
+      stage_write(2, {1'($urandom), job.deadline});
       for (int unsigned size = 0; size < NumSizes; size++) begin
         if (job.sizes[size] != staged.sizes[size] || $urandom_range(3) == 0) begin
           stage_write(4 + size, job.sizes[size]);
@@ -407,8 +452,20 @@ module cb_sched_tb #(
     header_ok = (job.list_size != 0) && (job.cand_count >= 1) && (job.cand_count <= 256)
         && (job.rnti_count >= 1) && (job.rnti_count <= 8) && !skip_one_cand && (pairs >= 1)
         && (pairs <= 256);
-    expected_result = expect_full ? 3'd2 : (header_ok ? 3'd1 : 3'd3);
-    ring_doorbell(result, pairs_m1);
+    staging_error = stage_err;
+    live_before = live.exists(job.job_tag);
+    ring_doorbell(result, pairs_m1, accept_cycle);
+    live_after = live.exists(job.job_tag);
+    if (expect_full) expected_result = 3'd2;
+    else if (staging_error) expected_result = 3'd6;
+    else if (!header_ok) expected_result = 3'd3;
+    else if (live_before) expected_result = 3'd4;
+    else if (fill_tag_owed(job.fill_tag)) expected_result = 3'd5;
+    else expected_result = 3'd1;
+    // The tag may have left the live set during the check
+    if (live_before && !live_after && expected_result == 3'd4 && result != 3'd4) begin
+      expected_result = fill_tag_owed(job.fill_tag) ? 3'd5 : 3'd1;
+    end
     if (result != expected_result) begin
       fail($sformatf(
            "doorbell of job %h: result %0d, expected %0d", job.job_tag, result, expected_result));
@@ -417,13 +474,53 @@ module cb_sched_tb #(
       if (pairs_m1 != 8'(pairs - 1))
         fail($sformatf("pair count %0d, expected %0d", pairs_m1 + 1, pairs));
       expect_job(job, pairs);
+      live[job.job_tag] = 1'b1;
+      expiry.delete(job.job_tag);
+      skipped_seen.delete(job.job_tag);
+      if (job.deadline != 0) expiry[job.job_tag] = int'(accept_cycle + job.deadline);
       fills.push_back('{job.fill_tag, job.unit_count});
       next_fill_tag++;
       accepted++;
     end else if (result == 3'd2) begin
       refused_full++;
+    end else if (result == 3'd4) begin
+      refused_live++;
+    end else if (result == 3'd5) begin
+      refused_owed++;
+    end else if (result == 3'd6) begin
+      refused_staging++;
     end else begin
       refused_header++;
+    end
+  endtask
+
+  // Drop the fill a claim owns: the one after `ahead` others with its tag, in
+  // arrival order over the slots and then the fills still to come
+  task automatic drop_claimed_fill(input logic [7:0] tag, input int unsigned ahead);
+    int unsigned seen;
+    int slot_order_list[2];
+    seen = 0;
+    slot_order_list[0] = (slot_full[1] && slot_order[1] < slot_order[0]) ? 1 : 0;
+    slot_order_list[1] = 1 - slot_order_list[0];
+    for (int unsigned index = 0; index < 2; index++) begin
+      int unsigned slot;
+      slot = slot_order_list[index];
+      if (slot_full[slot] && !slot_bound[slot] && slot_tag[slot] == tag) begin
+        if (seen == ahead) begin
+          slot_full[slot] <= 1'b0;
+          return;
+        end
+        seen++;
+      end
+    end
+    for (int unsigned index = 0; index < fills.size(); index++) begin
+      if (fills[index].tag == tag) begin
+        if (seen == ahead) begin
+          fills.delete(index);
+          return;
+        end
+        seen++;
+      end
     end
   endtask
 
@@ -443,6 +540,10 @@ module cb_sched_tb #(
           fail("bind of a slot that does not hold the head job's fill");
         end
         slot_bound[bind_slot] <= 1'b1;
+      end
+      if (claim_valid) begin
+        drop_claimed_fill(claim_tag, claim_ahead);
+        claims_seen++;
       end
       if (fills.size() != 0 && !hold_fills && $urandom_range(7) == 0) begin
         for (int unsigned slot = 0; slot < 2; slot++) begin
@@ -468,7 +569,21 @@ module cb_sched_tb #(
         if (gather_done[core]) slot_gathers[gather_done_slot[core]]--;
         if (result_valid[core] && result_ready[core]) begin
           core_busy[core] = 1'b0;
+          returned[{cores[core].pair.job_tag, cores[core].pair.pair_num}] = result[core];
+          if (result[core].status == STATUS_ABORTED) kills++;
           results_taken++;
+        end else if (core_busy[core]) begin
+          bit must_kill;
+          must_kill = expiry.exists(cores[core].pair.job_tag)
+              && int'(cycle) > expiry[cores[core].pair.job_tag];
+          if (must_kill && !kill_mask[cores[core].pair.rob_idx]) begin
+            fail($sformatf("no kill for job %h pair %0d after its expiry", cores[core].pair.job_tag,
+                           cores[core].pair.pair_num));
+          end
+          if (!must_kill && kill_mask[cores[core].pair.rob_idx]) begin
+            fail($sformatf("kill for job %h pair %0d before its expiry", cores[core].pair.job_tag,
+                           cores[core].pair.pair_num));
+          end
         end
         if (pair_valid[core]) begin
           if (!pair_ready[core]) fail("pair offered to a busy core");
@@ -476,8 +591,15 @@ module cb_sched_tb #(
           if (pair.snap !== snap) fail("pair snapshot is not the current one");
           cores[core].pair = pair;
           cores[core].gather_at = cycle + GatherLatency;
-          cores[core].result_at = cycle + 20 + 13 * core;
+          cores[core].result_at = cycle + 20 + 13 * core + extra_core_latency;
           cores[core].gathered = 1'b0;
+          cores[core].kill_seen = 1'b0;
+          if (expiry.exists(pair.job_tag) && int'(cycle) > expiry[pair.job_tag]) begin
+            fail($sformatf("job %h pair %0d dispatched after its expiry", pair.job_tag,
+                           pair.pair_num));
+          end
+          dispatch_cycle[{pair.job_tag, pair.pair_num}] = cycle;
+          last_dispatch[pair.job_tag] = cycle;
           core_busy[core] = 1'b1;
           dispatched_gen[{pair.job_tag, pair.pair_num}] = pair.snap.generation;
           slot_gathers[pair.slot]++;
@@ -496,14 +618,25 @@ module cb_sched_tb #(
     snap.boundary   <= {6{$urandom}};
     for (int unsigned core = 0; core < NumCores; core++) begin
       pair_ready[core] <= !core_busy[core] && ($urandom_range(3) != 0);
-      gather_done[core] <= core_busy[core] && !cores[core].gathered && cycle >= cores[core].gather_at;
-      gather_done_slot[core] <= cores[core].pair.slot;
-      if (core_busy[core] && !cores[core].gathered && cycle >= cores[core].gather_at) begin
-        cores[core].gathered = 1'b1;
+      if (core_busy[core] && !cores[core].kill_seen && kill_mask[cores[core].pair.rob_idx]) begin
+        cores[core].kill_seen = 1'b1;
+        cores[core].kill_at = cycle + $urandom_range(0, kill_delay_max);
       end
-      result_valid[core] <= core_busy[core] && cores[core].gathered && cycle >= cores[core].result_at;
-      result_rob_idx[core] <= cores[core].pair.rob_idx;
-      result[core] <= fake_result(cores[core].pair);
+      begin
+        bit ending;
+        ending = cores[core].kill_seen && cycle >= cores[core].kill_at;
+        gather_done[core] <= core_busy[core] && !cores[core].gathered
+            && (cycle >= cores[core].gather_at || ending);
+        gather_done_slot[core] <= cores[core].pair.slot;
+        if (core_busy[core] && !cores[core].gathered && (cycle >= cores[core].gather_at || ending)) begin
+          cores[core].gathered = 1'b1;
+        end
+        result_valid[core] <= core_busy[core] && cores[core].gathered
+            && (cycle >= cores[core].result_at || ending);
+        result_rob_idx[core] <= cores[core].pair.rob_idx;
+        result[core] <= (ending && cycle < cores[core].result_at) ? aborted_result(cores[core].pair)
+                                                                 : fake_result(cores[core].pair);
+      end
     end
     rec_ready <= $urandom_range(99) < rec_ready_percent;
   end
@@ -516,15 +649,51 @@ module cb_sched_tb #(
       end else begin
         expect_t entry;
         record_t want;
+        logic [23:0] key;
+        bit expired;
         entry = expected.pop_front();
-        want  = entry.rec;
-        if (entry.decoded) begin
-          logic [23:0] key;
-          key = {entry.rec.job_tag, entry.rec.pair_num};
-          if (!dispatched_gen.exists(key)) fail("valid pair was never dispatched");
-          else want.generation = dispatched_gen[key];
+        want = entry.rec;
+        key = {entry.rec.job_tag, entry.rec.pair_num};
+        expired = expiry.exists(want.job_tag) && int'(cycle) > expiry[want.job_tag];
+        if (rec.status == STATUS_SKIPPED) begin
+          if (!expired) fail($sformatf("job %h skipped before its expiry", want.job_tag));
+          if (dispatched_gen.exists(key)) fail("skipped pair was dispatched");
+          want = '0;
+          want.job_tag = entry.rec.job_tag;
+          want.pair_num = entry.rec.pair_num;
+          want.cand_idx = entry.rec.cand_idx;
+          want.size_idx = entry.rec.size_idx;
+          want.list_size = entry.rec.list_size;
+          want.status = STATUS_SKIPPED;
+          want.rnti_idx = 4'hf;
+          skipped_seen[want.job_tag] = 1'b1;
+          skipped_records++;
         end else begin
-          invalid_records++;
+          if (skipped_seen.exists(want.job_tag)) begin
+            fail($sformatf("job %h pair %0d not skipped after a skipped pair", want.job_tag,
+                           want.pair_num));
+          end
+          if (dispatched_gen.exists(key)) begin
+            core_result_t value;
+            value = returned[key];
+            want.status = value.status;
+            want.rnti_idx = value.rnti_idx;
+            want.rnti_value = value.rnti_value;
+            want.metric = value.metric;
+            want.cycles = value.cycles;
+            want.set = value.set;
+            want.generation = value.generation;
+            want.payload = value.payload;
+            if (value.generation != dispatched_gen[key]) fail("result generation differs");
+            if (value.status == STATUS_ABORTED) begin
+              if (!expired) fail($sformatf("job %h aborted before its expiry", want.job_tag));
+              aborted_records++;
+            end
+          end else if (entry.decoded) begin
+            fail("valid pair was never dispatched");
+          end else begin
+            invalid_records++;
+          end
         end
         if (rec !== want) begin
           fail($sformatf(
@@ -540,10 +709,14 @@ module cb_sched_tb #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  always @(posedge clk) begin
+    if (rst_n && evt_aborted) aborted_events++;
+  end
+
   // Write responses: a job is done some cycles after its last record left
   always @(posedge clk) begin
     if (rst_n && rec_valid && rec_ready && rec_last) begin
-      done_due.push_back(cycle + 2 + (rec.job_tag % 37));
+      done_due.push_back(cycle + 2 + (rec.job_tag % 37) + done_delay);
       done_tags.push_back(rec.job_tag);
     end
   end
@@ -598,13 +771,17 @@ module cb_sched_tb #(
     done_due.delete();
     done_tags.delete();
     live.delete();
+    expiry.delete();
+    skipped_seen.delete();
     job_done = 1'b0;
     abort = 1'b0;
+    aborted_events = aborted_records + skipped_records;
     fills.delete();
     dispatched_gen.delete();
     for (int unsigned core = 0; core < NumCores; core++) begin
       core_busy[core] = 1'b0;
       cores[core].gathered = 1'b0;
+      cores[core].kill_seen = 1'b0;
     end
     slot_gathers[0] = 0;
     slot_gathers[1] = 0;
@@ -622,9 +799,285 @@ module cb_sched_tb #(
     int unsigned start;
     start = cycle;
     while ((expected.size() != 0 || busy || pending) && cycle - start < MaxCycles) @(negedge clk);
+    repeat (2) @(negedge clk);
     if (expected.size() != 0) fail($sformatf("%0d records missing", expected.size()));
     if (busy || pending) fail("still busy with every record out");
   endtask
+
+  // Job of valid pairs, one per candidate at level 8
+  function automatic job_t valid_job(input int unsigned pairs);
+    job_t job;
+    job = random_job(1);
+    job.cand_count = pairs;
+    job.unit_count = 64;
+    job.sizes[0] = {1'b1, 22'd0, 1'b0, 8'd40};
+    for (int unsigned cand = 0; cand < pairs; cand++) begin
+      job.cands[cand] = {12'd0, 4'h1, 3'd0, 5'd8, 8'(cand % 56)};
+    end
+    return job;
+  endfunction
+
+  // Abort write as the register block performs it
+  task automatic abort_job(input logic [15:0] tag);
+    abort = 1'b1;
+    abort_tag = tag;
+    if (live.exists(tag) && (!expiry.exists(tag) || expiry[tag] > int'(cycle))) begin
+      expiry[tag] = int'(cycle);
+    end
+    @(negedge clk);
+    abort = 1'b0;
+  endtask
+
+  task automatic wait_not_live(input logic [15:0] tag);
+    int unsigned start;
+    start = cycle;
+    while (live.exists(tag) && cycle - start < MaxCycles) @(negedge clk);
+    if (live.exists(tag)) fail($sformatf("job %h still live", tag));
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Deadlines and abort, directed
+  task automatic run_expiry_cases();
+    job_t job;
+    int unsigned start_skipped;
+    int unsigned start_aborted;
+    int unsigned start_claims;
+    int unsigned start_events;
+    int unsigned equal_hits;
+    int unsigned before_hits;
+    int unsigned after_hits;
+
+    rec_ready_percent = 100;
+    kill_delay_max = 31;
+
+    // Expiry before dispatch: the job never binds, its fill is claimed
+    start_skipped = skipped_records;
+    start_claims = claims_seen;
+    hold_fills = 1'b1;
+    job = valid_job(5);
+    job.deadline = 31'd20;
+    post_job(job, 1'b0, 1'b0);
+    wait_cycles(40);
+    if (claims_seen != start_claims + 1) fail("no claim for the fill of an unbound expired job");
+    hold_fills = 1'b0;
+    wait_idle();
+    if (skipped_records != start_skipped + 5) fail("unbound expired job not skipped in full");
+    $display("cb_sched_tb: expiry before dispatch, %0d skipped", skipped_records - start_skipped);
+
+    // Expiry while pairs decode and others wait
+    start_skipped = skipped_records;
+    start_aborted = aborted_records;
+    extra_core_latency = 200;
+    job = valid_job(3 * NumCores + 2);
+    job.deadline = 31'd90;
+    post_job(job, 1'b0, 1'b0);
+    wait_idle();
+    extra_core_latency = 0;
+    if (skipped_records == start_skipped || aborted_records == start_aborted) begin
+      fail("expiry during dispatch gave no aborted or no skipped records");
+    end
+    $display("cb_sched_tb: expiry during dispatch, %0d aborted, %0d skipped",
+             aborted_records - start_aborted, skipped_records - start_skipped);
+
+    // Expiry after every result: nothing changes
+    start_events = aborted_events;
+    job = valid_job(4);
+    job.deadline = 31'd3000;
+    post_job(job, 1'b0, 1'b0);
+    wait_idle();
+    wait_cycles(3100);
+    if (aborted_events != start_events) fail("late deadline raised the aborted event");
+
+    // Abort swept over the cycles around the last dispatch
+    equal_hits = 0;
+    before_hits = 0;
+    after_hits = 0;
+    for (int unsigned offset = 0; offset < 64; offset++) begin
+      job = valid_job(NumCores + 2);
+      post_job(job, 1'b0, 1'b0);
+      wait_cycles(offset);
+      begin
+        int unsigned abort_cycle;
+        abort_cycle = cycle;
+        abort_job(job.job_tag);
+        wait_idle();
+        if (!last_dispatch.exists(job.job_tag)) before_hits++;
+        else if (last_dispatch[job.job_tag] == abort_cycle) equal_hits++;
+        else if (last_dispatch[job.job_tag] > abort_cycle) before_hits++;
+        else after_hits++;
+      end
+    end
+    $display("cb_sched_tb: abort sweep, %0d before, %0d at, %0d after the last dispatch",
+             before_hits, equal_hits, after_hits);
+    if (equal_hits == 0 || before_hits == 0 || after_hits == 0) fail("abort sweep missed a case");
+
+    // Deadline after the queue entry was reused by the fourth job behind
+    begin
+      job_t first;
+      int unsigned first_accept;
+      start_aborted = aborted_records;
+      extra_core_latency = 400;
+      first = valid_job(NumCores);
+      first.deadline = 31'd300;
+      post_job(first, 1'b0, 1'b0);
+      first_accept = cycle - 1;
+      for (int unsigned index = 0; index < QueueDepth; index++) begin
+        wait_queue_room();
+        job = valid_job(1);
+        post_job(job, 1'b0, 1'b0);
+      end
+      if (cycle - first_accept >= 300) fail("queue entry not reused before the deadline");
+      wait_idle();
+      extra_core_latency = 0;
+      if (aborted_records - start_aborted != NumCores) begin
+        fail($sformatf("%0d pairs aborted after the queue entry was reused, expected %0d",
+                       aborted_records - start_aborted, NumCores));
+      end
+      $display("cb_sched_tb: deadline after the queue entry was reused, %0d aborted",
+               aborted_records - start_aborted);
+    end
+  endtask
+
+  // Doorbell refusals for live tags, owed fill tags and staging errors
+  task automatic run_refusal_cases();
+    job_t job;
+    job_t again;
+    int unsigned start_records;
+
+    // Tag of a queued job
+    hold_fills = 1'b1;
+    job = valid_job(2);
+    post_job(job, 1'b0, 1'b0);
+    again = valid_job(2);
+    again.job_tag = job.job_tag;
+    post_job(again, 1'b0, 1'b0);
+    hold_fills = 1'b0;
+    wait_idle();
+
+    // Tag of a job whose last record waits for its write response
+    done_delay = 300;
+    job = valid_job(1);
+    post_job(job, 1'b0, 1'b0);
+    start_records = records;
+    while (records == start_records) @(negedge clk);
+    wait_cycles(3);
+    if (!live.exists(job.job_tag)) fail("job not live while its record is in flight");
+    again = valid_job(1);
+    again.job_tag = job.job_tag;
+    post_job(again, 1'b0, 1'b0);
+    wait_not_live(job.job_tag);
+    done_delay = 0;
+    post_job(again, 1'b0, 1'b0);
+    wait_idle();
+
+    // Fill tag on the owed list, then free
+    owed_valid = 4'b0100;
+    owed_tag[2] = next_fill_tag;
+    job = valid_job(1);
+    post_job(job, 1'b0, 1'b0);
+    owed_valid = '0;
+    post_job(job, 1'b0, 1'b0);
+    wait_idle();
+
+    // Priorities: staging error over header, header over live tag, live tag over owed fill tag
+    stage_err = 1'b1;
+    job = valid_job(1);
+    job.rnti_count = 0;
+    post_job(job, 1'b0, 1'b0);
+    hold_fills = 1'b1;
+    job = valid_job(1);
+    post_job(job, 1'b0, 1'b0);
+    again = valid_job(1);
+    again.job_tag = job.job_tag;
+    again.list_size = 2'd0;
+    post_job(again, 1'b0, 1'b0);
+    owed_valid = 4'b0001;
+    owed_tag[0] = next_fill_tag;
+    again = valid_job(1);
+    again.job_tag = job.job_tag;
+    post_job(again, 1'b0, 1'b0);
+    owed_valid = '0;
+
+    // Full over staging error
+    for (int unsigned index = 1; index < QueueDepth; index++) begin
+      post_job(valid_job(1), 1'b0, 1'b0);
+    end
+    stage_err = 1'b1;
+    post_job(valid_job(1), 1'b0, 1'b1);
+    stage_err = 1'b0;
+    hold_fills = 1'b0;
+    wait_idle();
+    $display("cb_sched_tb: refusals, %0d live tag, %0d owed fill tag, %0d staging", refused_live,
+             refused_owed, refused_staging);
+    if (refused_live != 3 || refused_owed != 1 || refused_staging != 1) begin
+      fail("refusal counts differ");
+    end
+  endtask
+
+  // Random deadlines and aborts over random jobs
+  task automatic run_random_expiry(input int unsigned jobs);
+    job_t job;
+    logic [15:0] recent[$];
+    for (int unsigned index = 0; index < jobs; index++) begin
+      if (index % 16 == 0) rec_ready_percent = $urandom_range(30, 100);
+      extra_core_latency = $urandom_range(0, 3) == 0 ? $urandom_range(0, 150) : 0;
+      wait_queue_room();
+      job = random_job((index % 8 == 0) ? 40 : 8);
+      if ($urandom_range(2) == 0) job.deadline = 31'($urandom_range(1, 300));
+      post_job(job, 1'b0, 1'b0);
+      recent.push_back(job.job_tag);
+      if (recent.size() > 6) void'(recent.pop_front());
+      if ($urandom_range(4) == 0) begin
+        wait_cycles($urandom_range(0, 40));
+        abort_job(recent[$urandom_range(recent.size() - 1)]);
+      end
+      if ($urandom_range(9) == 0) abort_job(16'($urandom));
+    end
+    wait_idle();
+    extra_core_latency = 0;
+  endtask
+
+  // Reset while kills are held
+  task automatic run_reset_in_abort();
+    job_t job;
+    int unsigned start_records;
+    int unsigned start;
+    extra_core_latency = 400;
+    kill_delay_max = 31;
+    job = valid_job(NumCores);
+    post_job(job, 1'b0, 1'b0);
+    start = cycle;
+    while (dispatch_count(job.job_tag) != NumCores && cycle - start < 2000) @(negedge clk);
+    abort_job(job.job_tag);
+    @(negedge clk);
+    if (kill_mask == '0) fail("no kill held before the reset");
+    #0.5 rst_n = 1'b0;
+    reset_peers();
+    repeat (2) @(negedge clk);
+    if (kill_mask != '0 || evt_aborted) fail("kill or aborted event in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (kill_mask != '0) fail("kill left after reset");
+    extra_core_latency = 0;
+    start_records = records;
+    job = valid_job(NumCores + 1);
+    post_job(job, 1'b0, 1'b0);
+    wait_idle();
+    if (records - start_records != NumCores + 1) fail("job after a reset in an abort");
+    $display("cb_sched_tb: reset while %0d kills were held", NumCores);
+  endtask
+
+  function automatic int unsigned dispatch_count(input logic [15:0] tag);
+    int unsigned count;
+    count = 0;
+    for (int unsigned pair_num = 0; pair_num < MaxPairs; pair_num++) begin
+      if (dispatch_cycle.exists({tag, 8'(pair_num)})) count++;
+    end
+    return count;
+  endfunction
 
   initial begin
     job_t job;
@@ -636,6 +1089,17 @@ module cb_sched_tb #(
     accepted = 0;
     refused_full = 0;
     refused_header = 0;
+    refused_live = 0;
+    refused_owed = 0;
+    refused_staging = 0;
+    claims_seen = 0;
+    aborted_records = 0;
+    skipped_records = 0;
+    aborted_events = 0;
+    kills = 0;
+    done_delay = 0;
+    extra_core_latency = 0;
+    kill_delay_max = 31;
     order_count = 0;
     cycle = 0;
     next_fill_tag = 8'h20;
@@ -773,10 +1237,22 @@ module cb_sched_tb #(
       $display("cb_sched_tb: job after reset gave %0d records", records - start_records);
     end
 
+    run_expiry_cases();
+    run_refusal_cases();
+    run_random_expiry(150);
+    $display("cb_sched_tb: random deadlines and aborts, %0d aborted, %0d skipped, %0d claims",
+             aborted_records, skipped_records, claims_seen);
+    if (aborted_events != aborted_records + skipped_records) begin
+      fail($sformatf("%0d aborted events for %0d aborted and skipped records", aborted_events,
+                     aborted_records + skipped_records));
+    end
+    run_reset_in_abort();
+
     $display(
         "cb_sched_tb: %0d jobs accepted, %0d records, %0d dispatched, %0d invalid in %0d cycles",
         accepted, records, dispatches, invalid_records, cycle);
-    if (invalid_records == 0 || dispatches == 0 || refused_header != 6 || refused_full != 1) begin
+    if (invalid_records == 0 || dispatches == 0 || refused_header != 7 || refused_full != 2
+        || aborted_records == 0 || skipped_records == 0 || claims_seen == 0) begin
       fail("a case was not exercised");
     end
     if (errors != 0) begin
