@@ -388,7 +388,7 @@ A pair whose result reached the reorder buffer before the expiry keeps it, and r
 
 The records of an expired job are therefore checkable as follows. Each record is the one that the job would have produced without the expiry, or aborted, or skipped. The skipped records are the last records of the job in pair order, and no record after the first skipped one has any other status. An aborted pair was dispatched, so the pairs before it that are valid were dispatched too.
 
-A slot bound to an expired job is emptied once every gather of its dispatched pairs has stopped. A job that had not bound a fill when it expired leaves the queue at once, and its fill is then owed:
+A slot bound to an expired job is emptied once every gather of its dispatched pairs has stopped. A job that had not bound a fill when it expired stops waiting for one, and its fill is then owed. Its skipped records are produced when it reaches the head of the queue, and it counts as queued until then:
 
 * Fills are matched to jobs in order. The fills with fill tag F that no job has bound, in arrival order, belong to the claims on F in order, where the claims are the queued jobs that name F and have not bound a fill, together with the expired jobs that had not, in doorbell order.
 * A fill whose claim is an expired job is dropped without an error. If it is complete in a slot when the job expires, the slot is emptied. If it is arriving, or arrives later, it is taken up to ``tlast`` and dropped, and it never occupies a slot that another fill could use.

@@ -26,13 +26,13 @@ Unit tree
      - 1
    * - ``cb_llr_in``
      - ``top/cb_llr_in.sv``
-     - stream ingest, two LLR slots, orphan drops, gather arbiter
-     - two ``cb_ram_sp`` of ``SLOT_UNITS`` x 7 rows of 128 bits
+     - stream ingest, two LLR slots, orphan drops, owed-fill list, gather arbiter
+     - two ``cb_ram_sp`` of ``SLOT_UNITS`` x 7 rows of 128 bits, four owed entries in registers
      - 1
    * - ``cb_sched``
-     - ``top/cb_sched.sv``, ``top/cb_sched_stage.sv``, ``top/cb_sched_rob.sv``
-     - staging registers and doorbell check, job queue, fill binding, pair enumeration, dispatch, reorder buffer, slot release
-     - ``cb_ram_sp`` of 1,024 x 32 (candidates of four jobs), four queued jobs and ``ROB_ENTRIES`` reorder entries in registers
+     - ``top/cb_sched.sv``, ``top/cb_sched_stage.sv``, ``top/cb_sched_rob.sv``, ``top/cb_sched_claim.sv``, ``top/cb_sched_live.sv``
+     - staging registers and doorbell check, job queue, fill binding, pair enumeration, dispatch, deadlines and abort, reorder buffer, kill mask, fill claims, tag liveness, slot release
+     - ``cb_ram_sp`` of 1,024 x 32 (candidates of four jobs), four queued jobs, ``ROB_ENTRIES`` reorder entries and nine live tags in registers
      - 1
    * - ``cb_tbl``
      - ``top/cb_tbl.sv``
@@ -130,12 +130,52 @@ A fill takes the lower free slot when its first beat is accepted. Beats then go 
 
 Gather requests of the cores are granted round-robin, one beat a cycle for the whole block. The granted unit and beat are turned into a row address (8u - u + b, to avoid a multiplier) and registered, the slot RAM is read in the next cycle, and the data is registered once more, so a core sees its beat three cycles after its grant. A slot is written only while a fill is in progress and read only while it is bound, and a fill never goes into a bound slot, so the two never meet on one RAM.
 
+Owed fills
+   The owed-fill list keeps up to four claims of expired jobs, oldest first. An entry holds the fill tag, the number of fills with that tag that must start before its own, and a mask of the queue entries whose jobs named the same tag and were behind the expired job. When a fill starts, an entry of its tag with a count of 0 is removed and the fill is dropped. Every other entry of the tag counts down by one. A dropped fill is accepted up to ``tlast`` but is not written, does not mark its slot full and raises no input error. ``OWED_CLEAR`` empties the list.
+
+   The scheduler hands over one claim at a time (see Scheduler). The ingest places it in the order of claims on its tag. The position is the number of open claims ahead of it in the queue, plus the entries of the same tag whose mask contains the claim's queue entry. The unbound fills of that tag that are present take the first positions, in the order older slot, newer slot and fill in progress. If the position falls on one of them, that fill is dropped at once (an emptied slot, or a fill in progress that is dropped from then on). Otherwise an entry is added with the position less the present fills as its count, and the oldest entry is evicted if the list is full. The first beat of a fill is held back in the cycle a claim is placed, so that the fills counted by the claim do not change under it.
+
+   ``fill_active_o`` is high from the first beat of a fill to its ``tlast`` beat, also while the source pauses and for a dropped fill, so ``STATUS.IDLE`` stays low until the fill has ended.
+
 Scheduler
 ---------
 
 The queue keeps the header, size and RNTI words of four jobs in registers and their candidates in the candidate RAM, addressed by queue position and candidate index. Staging writes have priority on the RAM port, and the fetch of the head job's candidates waits for them. The written flag and the pair count of each of the 256 candidates are mirrored in registers. The pair count is the number of sizes in the candidate's size mask, counted when the candidate word is written, and the candidate count is decoded into group and member flags when ``JOB_HDR1`` is written. The doorbell check then adds the pair counts of each group of 16 candidates as a balanced tree in its first cycle, and the 16 group sums the same way in its second.
 
 The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs leave the pair register. Each entry keeps the job context (tag, pair number, candidate, size index, list size, A', last pair of the job) and is completed by the core result addressed by ``rob_idx``. The head entry is offered to ``cb_out`` when it is complete, and the record is assembled from context and result without a register stage. A counter per slot tracks the pairs dispatched from the slot less the gathers finished. A slot is released when the last pair of its job has left the pair register and the counter is zero.
+
+Deadlines and abort
+   A 32-bit cycle counter runs from reset. An accepted job stores its expiry cycle, the counter at acceptance plus ``JOB_DEADLINE``, in its queue entry. The pair register copies it from the head job, and every reorder entry from the pair register, so that a deadline still acts after the queue entry has been freed or reused. Each of these holders compares its expiry with the counter and keeps an expired flag, and an ``ABORT`` sets the flag of every holder whose job tag equals the abort tag. Since the counter is one bit wider than a deadline, a compare matches exactly once. The expired flag of a pair that leaves the pair register in the cycle of its expiry or abort is passed straight into its reorder entry.
+
+   A pair whose job has expired is not dispatched. It leaves the pair register into a reorder entry that is already complete with status skipped, at most one a cycle, and the pairs behind it are enumerated the same way. The reorder buffer drives ``kill_mask_o`` bit r while entry r is allocated, expired and waiting for its result, and every core ends the pair it holds under a set bit. A result is written as the core returns it, so a pair that finished before the kill took effect keeps its result. ``evt_aborted_o`` is pulsed one cycle after a record with status aborted or skipped leaves the reorder buffer.
+
+Fill claims
+   An expired job that had not bound a fill is handed to the ingest as a claim by ``cb_sched_claim``, oldest first and one a cycle. The claim is registered and carries the signals below. The job is then enumerated without a fill, with every pair skipped. While a claim is picked or on its way, the head job neither binds nor reports that it waits, so no orphan drop changes the fills the claim counts. Claims are not picked in the two cycles of a doorbell check, so that the fill tag check sees every claim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``claim_valid_o``
+     - 1
+     - one-cycle pulse, a claim to place
+   * - ``claim_tag_o``
+     - 8
+     - fill tag of the expired job
+   * - ``claim_ahead_o``
+     - 3
+     - queued jobs ahead of it that name the same tag and have not bound a fill or been claimed
+   * - ``claim_pos_o``
+     - 2
+     - queue entry of the expired job
+   * - ``claim_behind_o``
+     - 4
+     - queue entries behind it that name the same tag and have not bound a fill or been claimed
+
+Tag liveness and the doorbell check
+   ``cb_sched_live`` keeps the job tags whose last record has left the reorder buffer, pushed at that record and popped at the job-done event of ``cb_out``. Because jobs complete in order, it is a FIFO. It holds nine tags, which is what ``cb_out`` can hold (eight buffered records, and the burst that waits for its response, which never holds two job ends), and an assertion checks that it never overflows. A job tag is live while it is in a queue entry, the pair register, a reorder entry or this FIFO. In every cycle the staged job tag is compared with all of them and the staged fill tag with the owed-fill list and the claim on its way, and both results are registered. The decision cycle of the doorbell check uses the values from the cycle before it, so a job whose write response arrives during the check can still refuse the tag. The staging-error level is sampled in the doorbell cycle. The result is the first that applies of full (2), staging error (6), header (3), live tag (4), owed fill tag (5) and accepted (1).
 
 Table store
 -----------
