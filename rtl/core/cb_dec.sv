@@ -48,8 +48,10 @@ module cb_dec
   info_t [MaxK-1:0] info;
 
   logic mode3;
-  logic [7:0][MetricEntryW-1:0] metric_tbl;
-  logic [NumCheckpoints-1:0][MetricW-1:0] term_thr;
+  logic [NumDepths-1:0][MetricTableW-1:0] metric_tbl;
+  logic [NumCodeClasses-1:0][TermSetW-1:0] term_thr;
+  logic [ClassW-1:0] code_class;
+  logic [DepthW-1:0] op_depth;
 
   logic op_valid;
   logic op_g;
@@ -73,11 +75,13 @@ module cb_dec
       .prep_al_log2_i(prep_al_log2_i),
       .idle_ready_o  (idle_ready_o),
       .swap_i        (swap_i),
+      .drop_i        (1'b0),
       .n_log2_o      (n_log2),
       .rm_mode_o     (rm_mode_o),
       .k_o           (k),
       .a_len_o       (a_len),
       .pbch_o        (pbch),
+      .code_class_o  (code_class),
       .num_nodes_o   (num_nodes),
       .node_addr_i   (node_addr),
       .node_o        (node),
@@ -101,6 +105,7 @@ module cb_dec
       .op_valid_i   (op_valid),
       .op_g_i       (op_g),
       .op_level_i   (op_level),
+      .op_depth_i   (op_depth),
       .op_chunk_i   (op_chunk),
       .op_psum_i    (op_psum),
       .path_active_i(path_active),
@@ -115,6 +120,7 @@ module cb_dec
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
+      .abort_i      (1'b0),
       .list_size_i  (list_size_i),
       .rnti_count_i (rnti_count_i),
       .rnti_i       (rnti_i),
@@ -122,6 +128,7 @@ module cb_dec
       .k_i          (k),
       .a_len_i      (a_len),
       .pbch_i       (pbch),
+      .code_class_i (code_class),
       .num_nodes_i  (num_nodes),
       .node_addr_o  (node_addr),
       .node_i       (node),
@@ -132,6 +139,7 @@ module cb_dec
       .op_valid_o   (op_valid),
       .op_g_o       (op_g),
       .op_level_o   (op_level),
+      .op_depth_o   (op_depth),
       .op_chunk_o   (op_chunk),
       .op_psum_o    (op_psum),
       .path_active_o(path_active),

@@ -40,12 +40,18 @@ void store(const cbm::PairResult &from, cbm_result_t *to) {
   to->metric = from.metric;
   to->leaves = from.leaves;
   std::memcpy(to->payload, from.payload.data(), CBM_MAX_A);
+  for (int k = 0; k < CBM_NUM_CHECKPOINTS; k++) {
+    to->checkpoint_metric[k] = from.checkpoint_metric[k];
+    to->checkpoint_weight[k] = from.checkpoint_weight[k];
+  }
 }
 
 void clear(cbm_result_t *result, int status) {
   std::memset(result, 0, sizeof(*result));
   result->status = status;
   result->rnti_index = CBM_RNTI_NONE;
+  for (int k = 0; k < CBM_NUM_CHECKPOINTS; k++)
+    result->checkpoint_metric[k] = result->checkpoint_weight[k] = -1;
 }
 
 }  // namespace
@@ -63,6 +69,12 @@ int cbm_code_params(int a_len, int pbch, int al, int *n_log2, int *mode, int *k,
   if (k) *k = code.k;
   if (frozen) std::memcpy(frozen, code.frozen.data(), code.n);
   return 0;
+}
+
+int cbm_code_class(int a_len, int pbch, int al) {
+  cbm::Code code;
+  if (!pair_code(a_len, pbch, al, code)) return -1;
+  return code.code_class;
 }
 
 int cbm_rate_recover(const int8_t *llr, int a_len, int pbch, int al, int16_t *values) {
