@@ -855,6 +855,8 @@ module cb_llr_in_tb #(
     empty_slots();
     $display("cb_llr_in_tb: owed list clear and eviction");
 
+    run_owed_random(400);
+
     // Reset with entries on the list
     post_claim(8'hC0, 0, 0, '0);
     apply_reset();
@@ -863,6 +865,188 @@ module cb_llr_in_tb #(
     if (owed_valid != '0 || owed_nonempty) fail("owed list survives reset");
 
     if (owed_orphans != orphans_before) fail("an owed fill raised an orphan error");
+  endtask
+
+  // Owed fills, random. The testbench acts as the scheduler: jobs are posted
+  // in order, a job binds at the head of the queue, and random jobs expire
+  // before they bind. Fills are sent in job order. Each fill carries a unit
+  // count that names its job, so a bind can be checked against the spec rule.
+  typedef struct {
+    logic [FillTagW-1:0] tag;
+    int unsigned id;
+    int unsigned entry;
+    bit expired;
+  } rjob_t;
+
+  task automatic run_owed_random(input int unsigned jobs);
+    rjob_t queue_jobs[$];
+    rjob_t fill_order[$];
+    int unsigned posted;
+    int unsigned sent;
+    int unsigned tail;
+    int unsigned bound_count;
+    int unsigned expired_count;
+    int unsigned orphans_before;
+    int unsigned bound_slot_age[2];
+    int unsigned start;
+    logic [FillTagW-1:0] tags[3] = '{8'hD0, 8'hD1, 8'hD2};
+
+    idle_inputs();
+    @(negedge clk);
+    orphans_before = owed_orphans;
+    posted = 0;
+    sent = 0;
+    tail = 0;
+    bound_count = 0;
+    expired_count = 0;
+    bound_slot_age[0] = 0;
+    bound_slot_age[1] = 0;
+    start = cycle;
+
+    while ((sent < jobs || queue_jobs.size() != 0) && cycle - start < 200000) begin
+      // Post a job whose tag is not owed
+      if (posted < jobs && queue_jobs.size() < QueueDepth && $urandom_range(3) == 0) begin
+        rjob_t job;
+        job.tag = tags[$urandom_range(2)];
+        job.id = posted;
+        job.entry = tail;
+        job.expired = 1'b0;
+        if (owed_with(job.tag) == 0) begin
+          queue_jobs.push_back(job);
+          fill_order.push_back(job);
+          tail = (tail + 1) % QueueDepth;
+          posted++;
+        end
+      end
+
+      // Expire a queued job that has not bound, handing its claim over
+      if (queue_jobs.size() != 0 && $urandom_range(5) == 0) begin
+        int unsigned pick;
+        pick = $urandom_range(queue_jobs.size() - 1);
+        if (!queue_jobs[pick].expired) begin
+          int unsigned ahead;
+          logic [QueueDepth-1:0] behind;
+          ahead  = 0;
+          behind = '0;
+          for (int unsigned index = 0; index < queue_jobs.size(); index++) begin
+            if (!queue_jobs[index].expired && queue_jobs[index].tag == queue_jobs[pick].tag) begin
+              if (index < pick) ahead++;
+              if (index > pick) behind[queue_jobs[index].entry] = 1'b1;
+            end
+          end
+          queue_jobs[pick].expired = 1'b1;
+          for (int unsigned index = 0; index < fill_order.size(); index++) begin
+            if (fill_order[index].id == queue_jobs[pick].id) fill_order[index].expired = 1'b1;
+          end
+          expired_count++;
+          post_claim(queue_jobs[pick].tag, ahead, queue_jobs[pick].entry, behind);
+          continue;
+        end
+      end
+
+      // An expired head leaves, a waiting head binds its fill
+      if (queue_jobs.size() != 0 && queue_jobs[0].expired) begin
+        void'(queue_jobs.pop_front());
+      end else if (queue_jobs.size() != 0) begin
+        int found;
+        found = -1;
+        for (int unsigned slot = 0; slot < 2; slot++) begin
+          if (slot_full[slot] && !slot_bound[slot] && slot_tag[slot] == queue_jobs[0].tag) begin
+            if (found < 0 || (slot_full[!slot] && slot_older == 1'(slot))) found = slot;
+          end
+        end
+        if (found >= 0) begin
+          if (int'(slot_units[found]) != 1 + (queue_jobs[0].id % 8)) begin
+            fail($sformatf("job %0d with tag %h bound the fill of another job", queue_jobs[0].id,
+                           queue_jobs[0].tag));
+          end
+          head_wait = 1'b1;
+          head_tag = queue_jobs[0].tag;
+          bind_pulse = 1'b1;
+          bind_slot = 1'(found);
+          bound_slot_age[found] = 0;
+          void'(queue_jobs.pop_front());
+          bound_count++;
+          @(negedge clk);
+          head_wait = 1'b0;
+          bind_pulse = 1'b0;
+          continue;
+        end
+      end
+
+      // Release bound slots after a while
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (slot_bound[slot] && ++bound_slot_age[slot] > 6 && !release_pulse) begin
+          release_pulse = 1'b1;
+          release_slot  = 1'(slot);
+        end
+      end
+
+      // Send the next fill in job order, pausing now and then with STOP set
+      if (sent < posted && fill_order.size() != 0 && $urandom_range(1) == 0 && !release_pulse
+          && !(slot_full[0] && slot_full[1])) begin
+        rjob_t job;
+        int unsigned units;
+        job = fill_order.pop_front();
+        units = 1 + (job.id % 8);
+        sent++;
+        fork
+          begin
+            send_beats(job.tag, 3, 1'b0);
+            if ($urandom_range(3) == 0) begin
+              stop = 1'b1;
+              repeat ($urandom_range(1, 5)) @(negedge clk);
+              if (!fill_active) fail("paused fill does not keep fill_active");
+              stop = 1'b0;
+            end
+            send_beats(job.tag, units * BeatsPerUnit - 3, 1'b1);
+          end
+        join_none
+        // Claims and binds may meet the fill while it streams
+        while (tvalid || fill_active) begin
+          if (queue_jobs.size() != 0 && $urandom_range(7) == 0) begin
+            int unsigned pick;
+            pick = $urandom_range(queue_jobs.size() - 1);
+            if (!queue_jobs[pick].expired) begin
+              int unsigned ahead;
+              logic [QueueDepth-1:0] behind;
+              ahead  = 0;
+              behind = '0;
+              for (int unsigned index = 0; index < queue_jobs.size(); index++) begin
+                if (!queue_jobs[index].expired && queue_jobs[index].tag == queue_jobs[pick].tag)
+                begin
+                  if (index < pick) ahead++;
+                  if (index > pick) behind[queue_jobs[index].entry] = 1'b1;
+                end
+              end
+              queue_jobs[pick].expired = 1'b1;
+              for (int unsigned index = 0; index < fill_order.size(); index++) begin
+                if (fill_order[index].id == queue_jobs[pick].id) fill_order[index].expired = 1'b1;
+              end
+              expired_count++;
+              post_claim(queue_jobs[pick].tag, ahead, queue_jobs[pick].entry, behind);
+              continue;
+            end
+          end
+          @(negedge clk);
+        end
+        wait fork;
+      end
+
+      @(negedge clk);
+      release_pulse = 1'b0;
+    end
+
+    // Every slot now holds a fill of a bound job or nothing
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (slot_full[slot] && !slot_bound[slot]) fail("an unbound fill is left over");
+    end
+    if (owed_valid != '0) fail("owed list not empty after every fill arrived");
+    if (owed_orphans != orphans_before) fail("random owed fills raised an orphan error");
+    if (sent < jobs || expired_count == 0 || bound_count == 0) fail("random owed run did not finish");
+    $display("cb_llr_in_tb: random owed run, %0d jobs, %0d bound, %0d expired", posted, bound_count,
+             expired_count);
+    release_bound();
   endtask
 
   initial begin
