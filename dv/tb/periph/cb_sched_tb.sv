@@ -186,6 +186,8 @@ module cb_sched_tb #(
   bit skipped_seen[logic [15:0]];
   int unsigned last_dispatch[logic [15:0]];
   int unsigned claims_seen;
+  int unsigned first_skip[logic [15:0]];
+  int unsigned last_skip[logic [15:0]];
   int unsigned aborted_records;
   int unsigned skipped_records;
   int unsigned aborted_events;
@@ -668,6 +670,8 @@ module cb_sched_tb #(
           want.rnti_idx = 4'hf;
           skipped_seen[want.job_tag] = 1'b1;
           skipped_records++;
+          if (!first_skip.exists(want.job_tag)) first_skip[want.job_tag] = cycle;
+          last_skip[want.job_tag] = cycle;
         end else begin
           if (skipped_seen.exists(want.job_tag)) begin
             fail($sformatf("job %h pair %0d not skipped after a skipped pair", want.job_tag,
@@ -866,6 +870,17 @@ module cb_sched_tb #(
     wait_idle();
     if (skipped_records != start_skipped + 5) fail("unbound expired job not skipped in full");
     $display("cb_sched_tb: expiry before dispatch, %0d skipped", skipped_records - start_skipped);
+
+    // Rate of skipped records, with the record port always ready
+    hold_fills = 1'b1;
+    job = valid_job(64);
+    job.deadline = 31'd10;
+    post_job(job, 1'b0, 1'b0);
+    wait_cycles(30);
+    hold_fills = 1'b0;
+    wait_idle();
+    $display("cb_sched_tb: 64 skipped records in %0d cycles from the first to the last",
+             last_skip[job.job_tag] - first_skip[job.job_tag] + 1);
 
     // Expiry while pairs decode and others wait
     start_skipped = skipped_records;
