@@ -35,6 +35,7 @@ module cb_sched_tb #(
   logic [JobTagW-1:0] abort_tag;
   logic [MaxRobEntries-1:0] kill_mask;
   logic job_done;
+  logic [NumCores-1:0] core_online;
   logic evt_aborted;
   logic [7:0] doorbell_pairs_m1;
   logic [2:0] queue_count;
@@ -115,7 +116,7 @@ module cb_sched_tb #(
       .result_ready_o     (result_ready),
       .result_rob_idx_i   (result_rob_idx),
       .result_i           (result),
-      .core_online_i      ({NumCores{1'b1}}),
+      .core_online_i      (core_online),
       .rec_valid_o        (rec_valid),
       .rec_ready_i        (rec_ready),
       .rec_o              (rec),
@@ -897,6 +898,19 @@ module cb_sched_tb #(
     $display("cb_sched_tb: expiry during dispatch, %0d aborted, %0d skipped",
              aborted_records - start_aborted, skipped_records - start_skipped);
 
+    // Every core offline: the job binds and waits, and its deadline still skips it
+    start_skipped = skipped_records;
+    core_online = '0;
+    job = valid_job(6);
+    job.deadline = 31'd200;
+    post_job(job, 1'b0, 1'b0);
+    wait_cycles(250);
+    if (dispatch_count(job.job_tag) != 0) fail("pair dispatched with every core offline");
+    wait_idle();
+    core_online = '1;
+    if (skipped_records != start_skipped + 6) fail("job not skipped with every core offline");
+    $display("cb_sched_tb: every core offline, %0d skipped", skipped_records - start_skipped);
+
     // Expiry after every result: nothing changes
     start_events = aborted_events;
     job = valid_job(4);
@@ -1131,6 +1145,7 @@ module cb_sched_tb #(
     stage_wdata = '0;
     doorbell = 1'b0;
     stage_err = 1'b0;
+    core_online = '1;
     abort = 1'b0;
     abort_tag = '0;
     owed_valid = '0;
