@@ -14,60 +14,103 @@ module cb_sched_rob_fv
     input logic                          rst_ni,
     input logic                          alloc_req_i,
     input logic                          alloc_invalid_i,
-    input logic [NumCores-1:0]           result_req_i,
+    input logic                          alloc_last_i,
+    input logic                          job_expires_i,
+    input logic [         DeadlineW-1:0] job_expiry_i,
+    input logic                          job_expired_i,
+    input logic                          abort_i,
+    input logic [           JobTagW-1:0] abort_tag_i,
+    input logic [           JobTagW-1:0] probe_tag_i,
+    input logic [          NumCores-1:0] result_req_i,
     input logic [NumCores-1:0][IdxW-1:0] result_pick_i,
+    input logic [          NumCores-1:0] result_abort_i,
     input logic                          rec_ready_i
 );
 
   localparam logic [IdxW-1:0] LastIdx = IdxW'(RobEntries - 1);
+  localparam logic [PairIdxW-1:0] LastPair = PairIdxW'(MaxPairs - 1);
 
-  logic                                       free;
-  logic         [           3:0]              alloc_idx;
-  logic                                       alloc;
-  logic         [   JobTagW-1:0]              alloc_serial_q;
-  logic         [  NumCores-1:0]              result_valid;
-  logic         [  NumCores-1:0][        3:0] result_rob_idx;
-  core_result_t [  NumCores-1:0]              result;
-  logic                                       rec_valid;
-  record_t                                    rec;
-  logic                                       rec_last;
-  logic                                       pending;
-  logic                                       waiting;
-  logic                                       retire;
+  // How an entry was completed
+  typedef enum logic [1:0] {
+    KIND_DECODED = 2'd0,
+    KIND_INVALID = 2'd1,
+    KIND_SKIPPED = 2'd2,
+    KIND_ABORTED = 2'd3
+  } kind_e;
+
+  // Place of an allocation in job and pair order
+  typedef struct packed {
+    logic [JobTagW-1:0]  tag;
+    logic [PairIdxW-1:0] pair;
+    logic                last;
+    logic                skipped;
+  } place_t;
+
+  logic                                              free;
+  logic         [                 3:0]               alloc_idx;
+  logic                                              alloc;
+  logic                                              alloc_skipped;
+  logic                                              alloc_invalid;
+  logic                                              alloc_last;
+  logic         [         JobTagW-1:0]               alloc_serial_q;
+  logic         [        NumCores-1:0]               result_valid;
+  logic         [        NumCores-1:0]               result_aborted;
+  logic         [        NumCores-1:0][         3:0] result_rob_idx;
+  core_result_t [        NumCores-1:0]               result;
+  logic         [   MaxRobEntries-1:0]               kill_mask;
+  logic                                              probe_hit;
+  logic                                              rec_valid;
+  record_t                                           rec;
+  logic                                              rec_last;
+  logic                                              pending;
+  logic                                              waiting;
+  logic                                              retire;
+
+  // Job whose pairs are being allocated
+  logic         [         JobTagW-1:0]               job_tag_q;
+  logic         [        PairIdxW-1:0]               job_pair_q;
+  logic                                              job_open;
+  logic                                              job_expires_q;
+  logic         [       DeadlineW-1:0]               job_expiry_q;
+  logic                                              job_expired_q;
+  logic                                              job_expires;
+  logic         [       DeadlineW-1:0]               job_expiry;
+  logic                                              job_expired_before;
+  logic                                              job_expired_now;
+  logic         [       DeadlineW-1:0]               now_q;
 
   // Shadow FIFO in allocation order, and the state of every entry
-  logic         [RobEntries-1:0][   IdxW-1:0] fifo_idx_q;
-  logic         [RobEntries-1:0]              fifo_invalid_q;
-  logic         [      IdxW-1:0]              fifo_head_q;
-  logic         [      IdxW-1:0]              fifo_tail_q;
-  logic         [    CountW-1:0]              count_q;
-  logic         [   JobTagW-1:0]              retire_serial_q;
-  logic         [RobEntries-1:0]              live_q;
-  logic         [RobEntries-1:0]              returned_q;
-  logic         [RobEntries-1:0][JobTagW-1:0] entry_serial_q;
-  logic         [RobEntries-1:0]              entry_invalid_q;
-  logic                                       head_invalid;
-  logic                                       head_ready;
-  record_t                                    expected_rec;
+  logic         [      RobEntries-1:0][    IdxW-1:0] fifo_idx_q;
+  logic         [            IdxW-1:0]               fifo_head_q;
+  logic         [            IdxW-1:0]               fifo_tail_q;
+  logic         [          CountW-1:0]               count_q;
+  logic         [         JobTagW-1:0]               retire_serial_q;
+  logic         [      RobEntries-1:0]               live_q;
+  logic         [      RobEntries-1:0]               returned_q;
+  logic         [      RobEntries-1:0][ JobTagW-1:0] entry_serial_q;
+  kind_e        [      RobEntries-1:0]               entry_kind_q;
+  place_t       [      RobEntries-1:0]               entry_place_q;
+  logic         [      RobEntries-1:0]               entry_expires_q;
+  logic         [      RobEntries-1:0][DeadlineW-1:0] entry_expiry_q;
+  logic         [      RobEntries-1:0]               entry_expired_q;
+  logic         [      RobEntries-1:0]               entry_expired_now;
+  logic         [      RobEntries-1:0]               entry_kept_q;
+  logic         [      RobEntries-1:0]               entry_hit;
+  logic         [            IdxW-1:0]               head_entry;
+  logic                                              head_ready;
+  record_t                                           expected_rec;
+  place_t                                            prev_q;
 
-  // Context the scheduler hands over, all drawn from the allocation serial
-  function automatic logic [PairIdxW-1:0] pair_of(input logic [JobTagW-1:0] serial);
-    return PairIdxW'(serial) ^ PairIdxW'(8'h5a);
-  endfunction
-
+  // Context the scheduler hands over, drawn from the allocation serial
   function automatic logic [CandIdxW-1:0] cand_of(input logic [JobTagW-1:0] serial);
-    return CandIdxW'(serial >> 8);
+    return CandIdxW'(serial >> 8) ^ CandIdxW'(8'h5a);
   endfunction
 
   function automatic logic [7:0] a_len_of(input logic [JobTagW-1:0] serial);
-    return serial[11:4];
+    return serial[11:4] | 8'd1;
   endfunction
 
-  function automatic logic last_of(input logic [JobTagW-1:0] serial);
-    return serial[0] ^ serial[5];
-  endfunction
-
-  // Result a core returns for the pair of a serial
+  // Result a core returns after a full decode
   function automatic core_result_t result_of(input logic [JobTagW-1:0] serial);
     core_result_t value;
     value = '0;
@@ -82,20 +125,33 @@ module cb_sched_rob_fv
     return value;
   endfunction
 
-  // Record expected for a serial
-  function automatic record_t record_of(input logic [JobTagW-1:0] serial, input logic invalid);
+  // Result a core returns for a pair it ended under the kill mask
+  function automatic core_result_t aborted_of(input logic [JobTagW-1:0] serial);
+    core_result_t value;
+    value = '0;
+    value.status = STATUS_ABORTED;
+    value.rnti_idx = RntiIdxNone;
+    value.cycles = CyclesW'(serial ^ 16'h0a55);
+    value.generation = serial + 16'd1;
+    return value;
+  endfunction
+
+  // Record expected for an entry
+  function automatic record_t record_of(input logic [JobTagW-1:0] serial, input place_t place,
+                                        input kind_e kind);
     record_t value;
     core_result_t result_value;
     value = '0;
-    if (invalid) begin
-      result_value = '0;
-      result_value.status = STATUS_INVALID;
-      result_value.rnti_idx = RntiIdxNone;
-    end else begin
-      result_value = result_of(serial);
-    end
+    result_value = '0;
+    result_value.rnti_idx = RntiIdxNone;
+    case (kind)
+      KIND_DECODED: result_value = result_of(serial);
+      KIND_ABORTED: result_value = aborted_of(serial);
+      KIND_INVALID: result_value.status = STATUS_INVALID;
+      default: result_value.status = STATUS_SKIPPED;
+    endcase
     value.payload = result_value.payload;
-    value.a_len = invalid ? 8'd0 : a_len_of(serial);
+    value.a_len = (kind == KIND_INVALID || kind == KIND_SKIPPED) ? 8'd0 : a_len_of(serial);
     value.cycles = result_value.cycles;
     value.generation = result_value.generation;
     value.metric = result_value.metric;
@@ -106,20 +162,68 @@ module cb_sched_rob_fv
     value.size_idx = serial[1:0];
     value.status = result_value.status;
     value.cand_idx = cand_of(serial);
-    value.pair_num = pair_of(serial);
-    value.job_tag = serial;
+    value.pair_num = place.pair;
+    value.job_tag = place.tag;
     return value;
   endfunction
 
-  // Allocate only when the shadow has room
-  assign alloc = alloc_req_i && (count_q < CountW'(RobEntries));
+  // Next place after one, with the skipped pairs of a job at its tail
+  function automatic logic follows(input place_t earlier, input place_t later);
+    if (earlier.last) return later.tag == earlier.tag + 1'b1 && later.pair == '0;
+    return later.tag == earlier.tag && later.pair == earlier.pair + 1'b1 &&
+        (!earlier.skipped || later.skipped);
+  endfunction
 
-  // Return a result only to a live entry that still waits, one core per entry
+  // Entries whose job tag equals a probed tag
+  function automatic logic [RobEntries-1:0] probe_match(input place_t [RobEntries-1:0] places,
+                                                        input logic [JobTagW-1:0] tag);
+    logic [RobEntries-1:0] value;
+    for (int unsigned entry = 0; entry < RobEntries; entry++) begin
+      value[entry] = places[entry].tag == tag;
+    end
+    return value;
+  endfunction
+
+  // Count deadlines on a free-running counter, as the scheduler does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // Take a new job's deadline and early expiry at its first pair
+  assign job_open = job_pair_q != '0;
+  assign job_expires = job_open ? job_expires_q : job_expires_i;
+  assign job_expiry = job_open ? job_expiry_q : job_expiry_i;
+  assign job_expired_before = job_open ? job_expired_q : job_expired_i;
+  assign job_expired_now = job_expired_before || (job_expires && job_expiry == now_q) ||
+      (abort_i && abort_tag_i == job_tag_q);
+
+  // Allocate only when the shadow has room, and skip every pair of an expired job
+  assign alloc = alloc_req_i && (count_q < CountW'(RobEntries));
+  assign alloc_skipped = job_expired_before;
+  assign alloc_invalid = alloc_invalid_i && !alloc_skipped;
+  assign alloc_last = alloc_last_i || job_pair_q == LastPair;
+
+  // Expire entries on the deadline and abort of their job
+  always_comb begin
+    for (int unsigned entry = 0; entry < RobEntries; entry++) begin
+      entry_expired_now[entry] = live_q[entry] && (entry_expired_q[entry] ||
+          (entry_expires_q[entry] && entry_expiry_q[entry] == now_q) ||
+          (abort_i && abort_tag_i == entry_place_q[entry].tag));
+    end
+  end
+
+  // Return a result only to a live entry that still waits, one core per entry, and end a pair
+  // early only once its job has expired
   always_comb begin
     result_valid = '0;
+    result_aborted = '0;
+    entry_hit = '0;
     for (int unsigned core = 0; core < NumCores; core++) begin
       result_rob_idx[core] = 4'(result_pick_i[core]);
-      result[core] = result_of(entry_serial_q[result_pick_i[core]]);
       result_valid[core] = result_req_i[core] && live_q[result_pick_i[core]] &&
                            !returned_q[result_pick_i[core]];
       for (int unsigned other = 0; other < core; other++) begin
@@ -127,6 +231,10 @@ module cb_sched_rob_fv
           result_valid[core] = 1'b0;
         end
       end
+      result_aborted[core] = result_abort_i[core] && entry_expired_q[result_pick_i[core]];
+      result[core] = result_aborted[core] ? aborted_of(entry_serial_q[result_pick_i[core]]) :
+          result_of(entry_serial_q[result_pick_i[core]]);
+      if (result_valid[core]) entry_hit[result_pick_i[core]] = 1'b1;
     end
   end
 
@@ -139,24 +247,24 @@ module cb_sched_rob_fv
       .free_o           (free),
       .alloc_idx_o      (alloc_idx),
       .alloc_i          (alloc),
-      .alloc_invalid_i  (alloc_invalid_i),
-      .alloc_job_tag_i  (alloc_serial_q),
-      .alloc_pair_num_i (pair_of(alloc_serial_q)),
+      .alloc_invalid_i  (alloc_invalid),
+      .alloc_job_tag_i  (job_tag_q),
+      .alloc_pair_num_i (job_pair_q),
       .alloc_cand_idx_i (cand_of(alloc_serial_q)),
       .alloc_size_idx_i (alloc_serial_q[1:0]),
       .alloc_list_size_i(list_e'(alloc_serial_q[3:2])),
       .alloc_a_len_i    (a_len_of(alloc_serial_q)),
-      .alloc_last_i     (last_of(alloc_serial_q)),
-      .alloc_skipped_i  (1'b0),
-      .alloc_expires_i  (1'b0),
-      .alloc_expiry_i   ('0),
-      .alloc_expired_i  (1'b0),
-      .now_i            ('0),
-      .abort_i          (1'b0),
-      .abort_tag_i      ('0),
-      .kill_mask_o      (),
-      .probe_tag_i      ('0),
-      .probe_hit_o      (),
+      .alloc_last_i     (alloc_last),
+      .alloc_skipped_i  (alloc_skipped),
+      .alloc_expires_i  (job_expires),
+      .alloc_expiry_i   (job_expiry),
+      .alloc_expired_i  (job_expired_now),
+      .now_i            (now_q),
+      .abort_i          (abort_i),
+      .abort_tag_i      (abort_tag_i),
+      .kill_mask_o      (kill_mask),
+      .probe_tag_i      (probe_tag_i),
+      .probe_hit_o      (probe_hit),
       .result_valid_i   (result_valid),
       .result_rob_idx_i (result_rob_idx),
       .result_i         (result),
@@ -169,11 +277,32 @@ module cb_sched_rob_fv
   );
 
   assign retire = rec_valid && rec_ready_i;
-  assign head_invalid = fifo_invalid_q[fifo_head_q];
-  assign head_ready = (count_q != '0) && returned_q[fifo_idx_q[fifo_head_q]];
-  assign expected_rec = record_of(retire_serial_q, head_invalid);
+  assign head_entry = fifo_idx_q[fifo_head_q];
+  assign head_ready = (count_q != '0) && returned_q[head_entry];
+  assign expected_rec = record_of(
+      entry_serial_q[head_entry], entry_place_q[head_entry], entry_kind_q[head_entry]
+  );
 
-  // Track allocations and retirements
+  // Track the open job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_tag_q <= '0;
+      job_pair_q <= '0;
+      job_expires_q <= 1'b0;
+      job_expiry_q <= '0;
+      job_expired_q <= 1'b0;
+    end else begin
+      job_expired_q <= job_expired_now;
+      if (alloc) begin
+        job_expires_q <= job_expires;
+        job_expiry_q <= job_expiry;
+        job_pair_q <= alloc_last ? '0 : job_pair_q + 1'b1;
+        if (alloc_last) job_tag_q <= job_tag_q + 1'b1;
+      end
+    end
+  end
+
+  // Track allocations, results and retirements
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_head_q <= '0;
@@ -183,12 +312,16 @@ module cb_sched_rob_fv
       retire_serial_q <= '0;
       live_q <= '0;
       returned_q <= '0;
+      entry_expired_q <= '0;
+      prev_q <= '{tag: '1, pair: '0, last: 1'b1, skipped: 1'b0};
     end else begin
+      entry_expired_q <= entry_expired_now;
       if (retire) begin
         fifo_head_q <= (fifo_head_q == LastIdx) ? '0 : fifo_head_q + 1'b1;
         retire_serial_q <= retire_serial_q + 1'b1;
-        live_q[fifo_idx_q[fifo_head_q]] <= 1'b0;
-        returned_q[fifo_idx_q[fifo_head_q]] <= 1'b0;
+        live_q[head_entry] <= 1'b0;
+        returned_q[head_entry] <= 1'b0;
+        prev_q <= entry_place_q[head_entry];
       end
       for (int unsigned core = 0; core < NumCores; core++) begin
         if (result_valid[core]) returned_q[result_pick_i[core]] <= 1'b1;
@@ -197,31 +330,53 @@ module cb_sched_rob_fv
         fifo_tail_q <= (fifo_tail_q == LastIdx) ? '0 : fifo_tail_q + 1'b1;
         alloc_serial_q <= alloc_serial_q + 1'b1;
         live_q[IdxW'(alloc_idx)] <= 1'b1;
-        returned_q[IdxW'(alloc_idx)] <= alloc_invalid_i;
+        returned_q[IdxW'(alloc_idx)] <= alloc_invalid || alloc_skipped;
+        entry_expired_q[IdxW'(alloc_idx)] <= job_expired_now;
       end
       count_q <= count_q + CountW'(alloc) - CountW'(retire);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    for (int unsigned core = 0; core < NumCores; core++) begin
+      if (result_valid[core]) begin
+        entry_kind_q[result_pick_i[core]] <= result_aborted[core] ? KIND_ABORTED : KIND_DECODED;
+        entry_kept_q[result_pick_i[core]] <= !entry_expired_q[result_pick_i[core]];
+      end
+    end
     if (alloc) begin
       fifo_idx_q[fifo_tail_q] <= IdxW'(alloc_idx);
-      fifo_invalid_q[fifo_tail_q] <= alloc_invalid_i;
       entry_serial_q[IdxW'(alloc_idx)] <= alloc_serial_q;
-      entry_invalid_q[IdxW'(alloc_idx)] <= alloc_invalid_i;
+      entry_kind_q[IdxW'(alloc_idx)] <= alloc_skipped ? KIND_SKIPPED :
+          (alloc_invalid ? KIND_INVALID : KIND_DECODED);
+      entry_kept_q[IdxW'(alloc_idx)] <= 1'b0;
+      entry_place_q[IdxW'(alloc_idx)] <= '{
+          tag: job_tag_q,
+          pair: job_pair_q,
+          last: alloc_last,
+          skipped: alloc_skipped
+      };
+      entry_expires_q[IdxW'(alloc_idx)] <= job_expires;
+      entry_expiry_q[IdxW'(alloc_idx)] <= job_expiry;
     end
   end
 
-  // Remember a record that was refused
-  logic    held_q;
-  record_t held_rec_q;
-  logic    held_last_q;
+  // Remember a record that was refused, and the kill mask of the cycle before
+  logic                     held_q;
+  record_t                  held_rec_q;
+  logic                     held_last_q;
+  logic [MaxRobEntries-1:0] kill_q;
+  logic [   RobEntries-1:0] hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= 1'b0;
+      kill_q <= '0;
+      hit_q  <= '0;
     end else begin
       held_q <= rec_valid && !rec_ready_i;
+      kill_q <= kill_mask;
+      hit_q  <= entry_hit;
     end
   end
 
@@ -246,7 +401,19 @@ module cb_sched_rob_fv
   fv_record :
   assert property (@(posedge clk_i) !rst_ni || !retire || rec == expected_rec);
   fv_last :
-  assert property (@(posedge clk_i) !rst_ni || !retire || rec_last == last_of(retire_serial_q));
+  assert property (@(posedge clk_i)
+      !rst_ni || !retire || rec_last == entry_place_q[head_entry].last);
+  fv_order :
+  assert property (@(posedge clk_i)
+      !rst_ni || !retire || (prev_q.last ? (rec.job_tag == prev_q.tag + 1'b1 && rec.pair_num == '0)
+      : (rec.job_tag == prev_q.tag && rec.pair_num == prev_q.pair + 1'b1)));
+  fv_skipped_tail :
+  assert property (@(posedge clk_i)
+      !rst_ni || !retire || prev_q.last || !prev_q.skipped || rec.status == STATUS_SKIPPED);
+  fv_kept :
+  assert property (@(posedge clk_i)
+      !rst_ni || !retire || !entry_kept_q[head_entry] ||
+      rec == record_of(entry_serial_q[head_entry], entry_place_q[head_entry], KIND_DECODED));
   fv_no_early :
   assert property (@(posedge clk_i) !rst_ni || !rec_valid || head_ready);
   fv_progress :
@@ -263,6 +430,29 @@ module cb_sched_rob_fv
   assert property (@(posedge clk_i) !rst_ni || pending == (count_q != '0));
   fv_waiting :
   assert property (@(posedge clk_i) !rst_ni || waiting == |(live_q & ~returned_q));
+  fv_probe :
+  assert property (@(posedge clk_i)
+      !rst_ni || probe_hit == |(live_q & probe_match(entry_place_q, probe_tag_i)));
+
+  for (genvar bit_idx = RobEntries; bit_idx < MaxRobEntries; bit_idx++) begin : g_kill_unused
+    fv_kill_unused :
+    assert property (@(posedge clk_i) !rst_ni || !kill_mask[bit_idx]);
+  end
+
+  // Entries of an expired job are killed from the cycle after the expiry until their result
+  for (genvar entry = 0; entry < RobEntries; entry++) begin : g_kill
+    fv_kill_only :
+    assert property (@(posedge clk_i)
+        !rst_ni || !kill_mask[entry] ||
+        (live_q[entry] && !returned_q[entry] && entry_expired_now[entry]));
+    fv_kill_set :
+    assert property (@(posedge clk_i)
+        !rst_ni || !live_q[entry] || returned_q[entry] || !entry_expired_q[entry] ||
+        kill_mask[entry]);
+    fv_kill_hold :
+    assert property (@(posedge clk_i)
+        !rst_ni || !kill_q[entry] || hit_q[entry] || kill_mask[entry]);
+  end
 
   // Tie the shadow to the buffer state so that induction closes
   fv_inv_count :
@@ -275,33 +465,48 @@ module cb_sched_rob_fv
     logic [IdxW-1:0] age;
     logic [IdxW-1:0] position;
     logic [IdxW-1:0] slot;
+    logic [IdxW-1:0] slot_before;
     logic [JobTagW-1:0] serial;
+    place_t place;
+    place_t place_before;
+    place_t place_tail;
     logic context_ok;
     logic result_ok;
+    logic expiry_ok;
+    logic job_ok;
 
     // Find the entry's distance from the head and its place in the shadow FIFO
     assign age = IdxW'(entry) - u_dut.head_ptr_q;
     assign position = fifo_head_q + IdxW'(entry);
     assign slot = u_dut.head_ptr_q + IdxW'(entry);
+    assign slot_before = slot - 1'b1;
     assign serial = entry_serial_q[entry];
+    assign place = entry_place_q[entry];
+    assign place_before = (entry == 0) ? prev_q : entry_place_q[slot_before];
+    assign place_tail = entry_place_q[slot];
 
-    // Compare the stored context and result with the serial
-    assign context_ok = u_dut.context_q[entry].job_tag == serial &&
-        u_dut.context_q[entry].pair_num == pair_of(
-        serial
-    ) && u_dut.context_q[entry].cand_idx == cand_of(
+    // Compare the stored context, result and deadline with the shadow
+    assign context_ok = u_dut.context_q[entry].job_tag == place.tag &&
+        u_dut.context_q[entry].pair_num == place.pair &&
+        u_dut.context_q[entry].cand_idx == cand_of(
         serial
     ) && u_dut.context_q[entry].size_idx == serial[1:0] &&
         u_dut.context_q[entry].list_size == list_e'(serial[3:2]) &&
-        u_dut.context_q[entry].a_len == (entry_invalid_q[entry] ? 8'd0 : a_len_of(
+        u_dut.context_q[entry].a_len == ((entry_kind_q[entry] == KIND_INVALID ||
+        entry_kind_q[entry] == KIND_SKIPPED) ? 8'd0 : a_len_of(
         serial
-    )) && u_dut.context_q[entry].last == last_of(
-        serial
-    );
-    assign result_ok = entry_invalid_q[entry] ? (u_dut.result_q[entry] == u_dut.invalid_result) :
-        (u_dut.result_q[entry] == result_of(
-        serial
-    ));
+    )) && u_dut.context_q[entry].last == place.last;
+    assign result_ok = u_dut.result_q[entry] == (
+        (entry_kind_q[entry] == KIND_INVALID) ? u_dut.invalid_result :
+        (entry_kind_q[entry] == KIND_SKIPPED) ? u_dut.skipped_result :
+        (entry_kind_q[entry] == KIND_ABORTED) ? aborted_of(serial) : result_of(serial));
+    assign expiry_ok = u_dut.expires_q[entry] == entry_expires_q[entry] &&
+        u_dut.expiry_q[entry] == entry_expiry_q[entry] &&
+        u_dut.expired_q[entry] == entry_expired_q[entry];
+
+    // Entries of one job share its deadline, and the open job follows the newest entry
+    assign job_ok = place_tail.last || (job_expires_q == entry_expires_q[slot] &&
+        job_expiry_q == entry_expiry_q[slot] && job_expired_q == entry_expired_q[slot]);
 
     fv_inv_state :
     assert property (@(posedge clk_i)
@@ -312,18 +517,40 @@ module cb_sched_rob_fv
     assert property (@(posedge clk_i)
         !rst_ni || CountW'(entry) >= count_q || (fifo_idx_q[position] == slot
         && entry_serial_q[slot] == retire_serial_q + JobTagW'(entry)
-        && entry_invalid_q[slot] == fifo_invalid_q[position]));
+        && follows(place_before, entry_place_q[slot])
+        && (entry == 0 || place_before.last || (entry_expires_q[slot] == entry_expires_q[slot_before]
+        && entry_expiry_q[slot] == entry_expiry_q[slot_before]
+        && entry_expired_q[slot] == entry_expired_q[slot_before]))));
+
+    fv_inv_open_job :
+    assert property (@(posedge clk_i)
+        !rst_ni || CountW'(entry + 1) != count_q || (follows(
+        place_tail, '{tag: job_tag_q, pair: job_pair_q, last: 1'b0, skipped: job_expired_q}
+    ) && job_ok));
 
     fv_inv_context :
-    assert property (@(posedge clk_i) !rst_ni || !live_q[entry] || context_ok);
+    assert property (@(posedge clk_i) !rst_ni || !live_q[entry] || (context_ok && expiry_ok));
 
     fv_inv_result :
     assert property (@(posedge clk_i) !rst_ni || !live_q[entry] || !returned_q[entry] || result_ok);
 
-    fv_inv_invalid :
+    fv_inv_kind :
     assert property (@(posedge clk_i)
-        !rst_ni || !live_q[entry] || !entry_invalid_q[entry] || returned_q[entry]);
+        !rst_ni || !live_q[entry] || (((entry_kind_q[entry] == KIND_INVALID ||
+        entry_kind_q[entry] == KIND_SKIPPED) ? returned_q[entry] : 1'b1)
+        && (place.skipped == (entry_kind_q[entry] == KIND_SKIPPED))
+        && (!place.skipped || entry_expired_q[entry])
+        && (returned_q[entry] || (entry_kind_q[entry] == KIND_DECODED && !entry_kept_q[entry]))
+        && (!entry_kept_q[entry] || (entry_kind_q[entry] == KIND_DECODED && returned_q[entry]))
+        && (place.pair != LastPair || place.last)));
   end
+
+  // With the buffer empty, the open job follows the last record
+  fv_inv_open_empty :
+  assert property (@(posedge clk_i)
+      !rst_ni || ((prev_q.pair != LastPair || prev_q.last) && (count_q != '0 || follows(
+      prev_q, '{tag: job_tag_q, pair: job_pair_q, last: 1'b0, skipped: job_expired_q}
+  ))));
 
 `ifdef FORMAL
   // Fill the buffer and drain it after results out of order
@@ -331,16 +558,64 @@ module cb_sched_rob_fv
   cover property (@(posedge clk_i) rst_ni && !free && retire);
   fv_cover_wrap :
   cover property (@(posedge clk_i) rst_ni && retire && retire_serial_q == JobTagW'(RobEntries + 1));
+
+  // Reach the meetings of an expiry with a dispatch, a hand-over and a refused record
+  fv_cover_expire_dispatch :
+  cover property (@(posedge clk_i) rst_ni && alloc && !alloc_skipped && job_expired_now);
+  fv_cover_expire_handover :
+  cover property (@(posedge clk_i)
+      rst_ni && |(entry_hit & entry_expired_now & ~entry_expired_q));
+  fv_cover_expire_held :
+  cover property (@(posedge clk_i)
+      rst_ni && rec_valid && !rec_ready_i && entry_expired_now[head_entry]
+      && !entry_expired_q[head_entry]);
+
+  // Leave an aborted record, then a skipped one of the same job
+  fv_cover_skipped_tail :
+  cover property (@(posedge clk_i)
+      rst_ni && retire && !prev_q.last && prev_q.tag == rec.job_tag && rec.status == STATUS_SKIPPED
+      && !prev_q.skipped);
+  fv_cover_aborted :
+  cover property (@(posedge clk_i) rst_ni && retire && rec.status == STATUS_ABORTED);
 `endif
 
 `ifndef FORMAL
   // Same rules as sequences
   sva_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid && rec_ready_i |-> rec == expected_rec && rec_last == last_of(
-      retire_serial_q
-  ))
-  else $error("record %0d left out of allocation order or with wrong fields", rec.job_tag);
+      rec_valid && rec_ready_i |-> rec == expected_rec && rec_last == entry_place_q[
+      head_entry
+  ].last)
+  else
+    $error(
+        "record of job %0d pair %0d left out of order or with wrong fields", rec.job_tag, rec.pair_num
+    );
+
+  property order_p;
+    logic [JobTagW-1:0] tag;
+    logic [PairIdxW-1:0] pair;
+    logic last;
+    (retire, tag = rec.job_tag, pair = rec.pair_num, last = rec_last) ##1 retire [-> 1] |->
+        (last ? (rec.job_tag == tag + 1'b1 && rec.pair_num == '0) :
+        (rec.job_tag == tag && rec.pair_num == pair + 1'b1));
+  endproperty
+
+  sva_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_p)
+  else $error("record of job %0d pair %0d out of job and pair order", rec.job_tag, rec.pair_num);
+
+  sva_skipped_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire && !rec_last && rec.status == STATUS_SKIPPED ##1 retire [-> 1] |->
+      rec.status == STATUS_SKIPPED)
+  else $error("job %0d has a record of status %0d after a skipped one", rec.job_tag, rec.status);
+
+  sva_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire && entry_kept_q[head_entry] |-> rec.status == result_of(
+      entry_serial_q[head_entry]
+  ).status)
+  else $error("result of job %0d pair %0d not kept over the expiry", rec.job_tag, rec.pair_num);
 
   sva_no_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> head_ready)
@@ -348,14 +623,13 @@ module cb_sched_rob_fv
 
   sva_invalid_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc && alloc_invalid_i && count_q == '0 |=> rec_valid)
-  else $error("invalid pair in an empty buffer not offered the next cycle");
+      alloc && (alloc_invalid || alloc_skipped) && count_q == '0 |=> rec_valid)
+  else $error("invalid or skipped pair in an empty buffer not offered the next cycle");
 
   for (genvar core = 0; core < NumCores; core++) begin : g_progress
     sva_result_progress :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        result_valid[core] && count_q != '0 &&
-        result_pick_i[core] == fifo_idx_q[fifo_head_q] |=> rec_valid)
+        result_valid[core] && count_q != '0 && result_pick_i[core] == head_entry |=> rec_valid)
     else $error("oldest result from core %0d not offered the next cycle", core);
   end
 
@@ -387,6 +661,34 @@ module cb_sched_rob_fv
   sva_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting == |(live_q & ~returned_q))
   else $error("waiting flag disagrees with the returned results");
+
+  sva_probe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_hit == |(live_q & probe_match(entry_place_q, probe_tag_i)))
+  else $error("probe of tag %0d disagrees with the live entries", probe_tag_i);
+
+  sva_kill_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_mask >> RobEntries == '0)
+  else $error("kill mask set above the last entry");
+
+  for (genvar entry = 0; entry < RobEntries; entry++) begin : g_kill_sva
+    sva_kill_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        kill_mask[entry] |-> live_q[entry] && !returned_q[entry] && entry_expired_now[entry])
+    else $error("kill of entry %0d, which is free, complete or of a live job", entry);
+
+    sva_kill_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_expired_now[entry] && !(entry_hit[entry] || returned_q[entry]) |=>
+        kill_mask[entry])
+    else $error("entry %0d of an expired job not killed the cycle after", entry);
+
+    sva_kill_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        kill_mask[entry] && !entry_hit[entry] |=> kill_mask[entry])
+    else $error("kill of entry %0d dropped before its result", entry);
+  end
 `endif
 
 endmodule
