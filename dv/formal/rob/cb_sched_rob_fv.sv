@@ -10,21 +10,21 @@ module cb_sched_rob_fv
     localparam int unsigned IdxW = $clog2(RobEntries),
     localparam int unsigned CountW = $clog2(RobEntries + 1)
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          alloc_req_i,
-    input logic                          alloc_invalid_i,
-    input logic                          alloc_last_i,
-    input logic                          job_expires_i,
-    input logic [         DeadlineW-1:0] job_expiry_i,
-    input logic                          job_expired_i,
-    input logic                          abort_i,
-    input logic [           JobTagW-1:0] abort_tag_i,
-    input logic [           JobTagW-1:0] probe_tag_i,
-    input logic [          NumCores-1:0] result_req_i,
-    input logic [NumCores-1:0][IdxW-1:0] result_pick_i,
-    input logic [          NumCores-1:0] result_abort_i,
-    input logic                          rec_ready_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           alloc_req_i,
+    input logic                           alloc_invalid_i,
+    input logic                           alloc_last_i,
+    input logic                           job_expires_i,
+    input logic [DeadlineW-1:0]           job_expiry_i,
+    input logic                           job_expired_i,
+    input logic                           abort_i,
+    input logic [  JobTagW-1:0]           abort_tag_i,
+    input logic [  JobTagW-1:0]           probe_tag_i,
+    input logic [ NumCores-1:0]           result_req_i,
+    input logic [ NumCores-1:0][IdxW-1:0] result_pick_i,
+    input logic [ NumCores-1:0]           result_abort_i,
+    input logic                           rec_ready_i
 );
 
   localparam logic [IdxW-1:0] LastIdx = IdxW'(RobEntries - 1);
@@ -46,60 +46,60 @@ module cb_sched_rob_fv
     logic                skipped;
   } place_t;
 
-  logic                                              free;
-  logic         [                 3:0]               alloc_idx;
-  logic                                              alloc;
-  logic                                              alloc_skipped;
-  logic                                              alloc_invalid;
-  logic                                              alloc_last;
-  logic         [         JobTagW-1:0]               alloc_serial_q;
-  logic         [        NumCores-1:0]               result_valid;
-  logic         [        NumCores-1:0]               result_aborted;
-  logic         [        NumCores-1:0][         3:0] result_rob_idx;
-  core_result_t [        NumCores-1:0]               result;
-  logic         [   MaxRobEntries-1:0]               kill_mask;
-  logic                                              probe_hit;
-  logic                                              rec_valid;
-  record_t                                           rec;
-  logic                                              rec_last;
-  logic                                              pending;
-  logic                                              waiting;
-  logic                                              retire;
+  logic                                            free;
+  logic         [              3:0]                alloc_idx;
+  logic                                            alloc;
+  logic                                            alloc_skipped;
+  logic                                            alloc_invalid;
+  logic                                            alloc_last;
+  logic         [      JobTagW-1:0]                alloc_serial_q;
+  logic         [     NumCores-1:0]                result_valid;
+  logic         [     NumCores-1:0]                result_aborted;
+  logic         [     NumCores-1:0][          3:0] result_rob_idx;
+  core_result_t [     NumCores-1:0]                result;
+  logic         [MaxRobEntries-1:0]                kill_mask;
+  logic                                            probe_hit;
+  logic                                            rec_valid;
+  record_t                                         rec;
+  logic                                            rec_last;
+  logic                                            pending;
+  logic                                            waiting;
+  logic                                            retire;
 
   // Job whose pairs are being allocated
-  logic         [         JobTagW-1:0]               job_tag_q;
-  logic         [        PairIdxW-1:0]               job_pair_q;
-  logic                                              job_open;
-  logic                                              job_expires_q;
-  logic         [       DeadlineW-1:0]               job_expiry_q;
-  logic                                              job_expired_q;
-  logic                                              job_expires;
-  logic         [       DeadlineW-1:0]               job_expiry;
-  logic                                              job_expired_before;
-  logic                                              job_expired_now;
-  logic         [       DeadlineW-1:0]               now_q;
+  logic         [      JobTagW-1:0]                job_tag_q;
+  logic         [     PairIdxW-1:0]                job_pair_q;
+  logic                                            job_open;
+  logic                                            job_expires_q;
+  logic         [    DeadlineW-1:0]                job_expiry_q;
+  logic                                            job_expired_q;
+  logic                                            job_expires;
+  logic         [    DeadlineW-1:0]                job_expiry;
+  logic                                            job_expired_before;
+  logic                                            job_expired_now;
+  logic         [    DeadlineW-1:0]                now_q;
 
   // Shadow FIFO in allocation order, and the state of every entry
-  logic         [      RobEntries-1:0][    IdxW-1:0] fifo_idx_q;
-  logic         [            IdxW-1:0]               fifo_head_q;
-  logic         [            IdxW-1:0]               fifo_tail_q;
-  logic         [          CountW-1:0]               count_q;
-  logic         [         JobTagW-1:0]               retire_serial_q;
-  logic         [      RobEntries-1:0]               live_q;
-  logic         [      RobEntries-1:0]               returned_q;
-  logic         [      RobEntries-1:0][ JobTagW-1:0] entry_serial_q;
-  kind_e        [      RobEntries-1:0]               entry_kind_q;
-  place_t       [      RobEntries-1:0]               entry_place_q;
-  logic         [      RobEntries-1:0]               entry_expires_q;
-  logic         [      RobEntries-1:0][DeadlineW-1:0] entry_expiry_q;
-  logic         [      RobEntries-1:0]               entry_expired_q;
-  logic         [      RobEntries-1:0]               entry_expired_now;
-  logic         [      RobEntries-1:0]               entry_kept_q;
-  logic         [      RobEntries-1:0]               entry_hit;
-  logic         [            IdxW-1:0]               head_entry;
-  logic                                              head_ready;
-  record_t                                           expected_rec;
-  place_t                                            prev_q;
+  logic         [   RobEntries-1:0][     IdxW-1:0] fifo_idx_q;
+  logic         [         IdxW-1:0]                fifo_head_q;
+  logic         [         IdxW-1:0]                fifo_tail_q;
+  logic         [       CountW-1:0]                count_q;
+  logic         [      JobTagW-1:0]                retire_serial_q;
+  logic         [   RobEntries-1:0]                live_q;
+  logic         [   RobEntries-1:0]                returned_q;
+  logic         [   RobEntries-1:0][  JobTagW-1:0] entry_serial_q;
+  kind_e        [   RobEntries-1:0]                entry_kind_q;
+  place_t       [   RobEntries-1:0]                entry_place_q;
+  logic         [   RobEntries-1:0]                entry_expires_q;
+  logic         [   RobEntries-1:0][DeadlineW-1:0] entry_expiry_q;
+  logic         [   RobEntries-1:0]                entry_expired_q;
+  logic         [   RobEntries-1:0]                entry_expired_now;
+  logic         [   RobEntries-1:0]                entry_kept_q;
+  logic         [   RobEntries-1:0]                entry_hit;
+  logic         [         IdxW-1:0]                head_entry;
+  logic                                            head_ready;
+  record_t                                         expected_rec;
+  place_t                                          prev_q;
 
   // Context the scheduler hands over, drawn from the allocation serial
   function automatic logic [CandIdxW-1:0] cand_of(input logic [JobTagW-1:0] serial);
@@ -362,11 +362,11 @@ module cb_sched_rob_fv
   end
 
   // Remember a record that was refused, and the kill mask of the cycle before
-  logic                     held_q;
-  record_t                  held_rec_q;
-  logic                     held_last_q;
-  logic [MaxRobEntries-1:0] kill_q;
-  logic [   RobEntries-1:0] hit_q;
+  logic                        held_q;
+  record_t                     held_rec_q;
+  logic                        held_last_q;
+  logic    [MaxRobEntries-1:0] kill_q;
+  logic    [   RobEntries-1:0] hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,7 +413,9 @@ module cb_sched_rob_fv
   fv_kept :
   assert property (@(posedge clk_i)
       !rst_ni || !retire || !entry_kept_q[head_entry] ||
-      rec == record_of(entry_serial_q[head_entry], entry_place_q[head_entry], KIND_DECODED));
+      rec == record_of(
+      entry_serial_q[head_entry], entry_place_q[head_entry], KIND_DECODED
+  ));
   fv_no_early :
   assert property (@(posedge clk_i) !rst_ni || !rec_valid || head_ready);
   fv_progress :
@@ -431,8 +433,9 @@ module cb_sched_rob_fv
   fv_waiting :
   assert property (@(posedge clk_i) !rst_ni || waiting == |(live_q & ~returned_q));
   fv_probe :
-  assert property (@(posedge clk_i)
-      !rst_ni || probe_hit == |(live_q & probe_match(entry_place_q, probe_tag_i)));
+  assert property (@(posedge clk_i) !rst_ni || probe_hit == |(live_q & probe_match(
+      entry_place_q, probe_tag_i
+  )));
 
   for (genvar bit_idx = RobEntries; bit_idx < MaxRobEntries; bit_idx++) begin : g_kill_unused
     fv_kill_unused :
@@ -491,15 +494,19 @@ module cb_sched_rob_fv
         u_dut.context_q[entry].cand_idx == cand_of(
         serial
     ) && u_dut.context_q[entry].size_idx == serial[1:0] &&
-        u_dut.context_q[entry].list_size == list_e'(serial[3:2]) &&
-        u_dut.context_q[entry].a_len == ((entry_kind_q[entry] == KIND_INVALID ||
-        entry_kind_q[entry] == KIND_SKIPPED) ? 8'd0 : a_len_of(
+        u_dut.context_q[entry].list_size == list_e'(serial[3:2]) && u_dut.context_q[entry].a_len ==
+        ((entry_kind_q[entry] == KIND_INVALID || entry_kind_q[entry] == KIND_SKIPPED) ? 8'd0 :
+         a_len_of(
         serial
     )) && u_dut.context_q[entry].last == place.last;
     assign result_ok = u_dut.result_q[entry] == (
         (entry_kind_q[entry] == KIND_INVALID) ? u_dut.invalid_result :
         (entry_kind_q[entry] == KIND_SKIPPED) ? u_dut.skipped_result :
-        (entry_kind_q[entry] == KIND_ABORTED) ? aborted_of(serial) : result_of(serial));
+        (entry_kind_q[entry] == KIND_ABORTED) ? aborted_of(
+        serial
+    ) : result_of(
+        serial
+    ));
     assign expiry_ok = u_dut.expires_q[entry] == entry_expires_q[entry] &&
         u_dut.expiry_q[entry] == entry_expiry_q[entry] &&
         u_dut.expired_q[entry] == entry_expired_q[entry];
@@ -517,14 +524,14 @@ module cb_sched_rob_fv
     assert property (@(posedge clk_i)
         !rst_ni || CountW'(entry) >= count_q || (fifo_idx_q[position] == slot
         && entry_serial_q[slot] == retire_serial_q + JobTagW'(entry)
-        && follows(place_before, entry_place_q[slot])
-        && (entry == 0 || place_before.last || (entry_expires_q[slot] == entry_expires_q[slot_before]
-        && entry_expiry_q[slot] == entry_expiry_q[slot_before]
-        && entry_expired_q[slot] == entry_expired_q[slot_before]))));
+        && follows(
+        place_before, entry_place_q[slot]
+    ) && (entry == 0 || place_before.last ||
+          (entry_expires_q[slot] == entry_expires_q[slot_before] && entry_expiry_q[slot] ==
+           entry_expiry_q[slot_before] && entry_expired_q[slot] == entry_expired_q[slot_before]))));
 
     fv_inv_open_job :
-    assert property (@(posedge clk_i)
-        !rst_ni || CountW'(entry + 1) != count_q || (follows(
+    assert property (@(posedge clk_i) !rst_ni || CountW'(entry + 1) != count_q || (follows(
         place_tail, '{tag: job_tag_q, pair: job_pair_q, last: 1'b0, skipped: job_expired_q}
     ) && job_ok));
 
@@ -563,8 +570,7 @@ module cb_sched_rob_fv
   fv_cover_expire_dispatch :
   cover property (@(posedge clk_i) rst_ni && alloc && !alloc_skipped && job_expired_now);
   fv_cover_expire_handover :
-  cover property (@(posedge clk_i)
-      rst_ni && |(entry_hit & entry_expired_now & ~entry_expired_q));
+  cover property (@(posedge clk_i) rst_ni && |(entry_hit & entry_expired_now & ~entry_expired_q));
   fv_cover_expire_held :
   cover property (@(posedge clk_i)
       rst_ni && rec_valid && !rec_ready_i && entry_expired_now[head_entry]
@@ -588,16 +594,25 @@ module cb_sched_rob_fv
   ].last)
   else
     $error(
-        "record of job %0d pair %0d left out of order or with wrong fields", rec.job_tag, rec.pair_num
+        "record of job %0d pair %0d left out of order or with wrong fields",
+        rec.job_tag,
+        rec.pair_num
     );
 
   property order_p;
-    logic [JobTagW-1:0] tag;
-    logic [PairIdxW-1:0] pair;
+    logic [JobTagW-1:0] tag
+    ;
+    logic [PairIdxW-1:0] pair
+    ;
     logic last;
-    (retire, tag = rec.job_tag, pair = rec.pair_num, last = rec_last) ##1 retire [-> 1] |->
-        (last ? (rec.job_tag == tag + 1'b1 && rec.pair_num == '0) :
-        (rec.job_tag == tag && rec.pair_num == pair + 1'b1));
+    (retire,
+    tag = rec.job_tag
+    ,
+    pair = rec.pair_num
+    ,
+    last = rec_last
+    ) ##1 retire [-> 1] |-> (last ? (rec.job_tag == tag + 1'b1 && rec.pair_num == '0) :
+                             (rec.job_tag == tag && rec.pair_num == pair + 1'b1));
   endproperty
 
   sva_order :
@@ -663,13 +678,13 @@ module cb_sched_rob_fv
   else $error("waiting flag disagrees with the returned results");
 
   sva_probe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      probe_hit == |(live_q & probe_match(entry_place_q, probe_tag_i)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_hit == |(live_q & probe_match(
+      entry_place_q, probe_tag_i
+  )))
   else $error("probe of tag %0d disagrees with the live entries", probe_tag_i);
 
   sva_kill_unused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kill_mask >> RobEntries == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_mask >> RobEntries == '0)
   else $error("kill mask set above the last entry");
 
   for (genvar entry = 0; entry < RobEntries; entry++) begin : g_kill_sva

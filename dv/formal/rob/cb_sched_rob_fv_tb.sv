@@ -174,8 +174,8 @@ module cb_sched_rob_fv_tb;
       probe_tag = u_harness.job_tag_q - JobTagW'($urandom_range(RobEntries + 1));
 
       for (int unsigned core = 0; core < NumCores; core++) begin
-        result_req[core] = $urandom_range(99) < 40;
-        result_pick[core] = IdxW'($urandom_range(RobEntries - 1));
+        result_req[core]   = $urandom_range(99) < 40;
+        result_pick[core]  = IdxW'($urandom_range(RobEntries - 1));
         result_abort[core] = $urandom_range(99) < 70;
       end
       if (cycle % 10000 == 0) begin
@@ -202,9 +202,8 @@ module cb_sched_rob_fv_tb;
              full_cycles, probe_hits);
     $display("cb_sched_rob_fv_tb: %0d aborts of live entries, %0d deadline expiries of entries",
              aborts_live, deadline_hits);
-    $display(
-        "cb_sched_rob_fv_tb: expiries met %0d dispatches, %0d hand-overs, %0d refused records",
-        expired_dispatches, expired_handovers, expired_held);
+    $display("cb_sched_rob_fv_tb: expiries met %0d dispatches, %0d hand-overs, %0d refused records",
+             expired_dispatches, expired_handovers, expired_held);
     $display("cb_sched_rob_fv_tb: %0d entry-cycles killed, %0d results kept over an expiry",
              kill_cycles, kept_results);
     $display("cb_sched_rob_fv_tb: %0d aborted and %0d skipped records, %0d skipped after another",
