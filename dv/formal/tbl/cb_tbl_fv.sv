@@ -22,6 +22,7 @@ module cb_tbl_fv
     input logic                                    take_req_i,
     input logic [     NumCores-1:0]                release_req_i,
     input logic [     NumCores-1:0][    SlotW-1:0] release_pick_i,
+    input logic [  MaxInFlight-1:0]                kill_i,
     input logic                                    m_axi_arready_i,
     input logic                                    rvalid_req_i,
     input logic [     AxiDataW-1:0]                m_axi_rdata_i,
@@ -53,6 +54,9 @@ module cb_tbl_fv
   tbl_snapshot_t [MaxInFlight-1:0]                  slot_snap_q;
   logic          [  InFlightW-1:0]                  in_flight;
   logic          [      SlotW-1:0]                  take_slot;
+  logic          [MaxInFlight-1:0]                  slot_ended_q;
+  logic          [   NumCores-1:0]                  release_ended;
+  logic                                             ended_release_q;
 
   // Image read slave
   logic                                             burst_q;
@@ -63,6 +67,9 @@ module cb_tbl_fv
   logic          [   NumBanks-1:0]                  referenced;
   logic          [   NumBanks-1:0]                  mapped;
   logic          [   NumBanks-1:0]                  chosen;
+  logic          [   NumBanks-1:0]                  staged;
+  logic          [   NumBanks-1:0]                  free_bank;
+  logic          [   NumBanks-1:0]                  referenced_q;
   logic          [   NumBanks-1:0][LoadSerialW-1:0] serial_q;
   logic          [   BankIdxW-1:0]                  load_bank;
   logic          [   BankIdxW-1:0]                  write_bank;
@@ -113,6 +120,7 @@ module cb_tbl_fv
     release_valid = '0;
     for (int unsigned core = 0; core < NumCores; core++) begin
       release_snap[core] = slot_snap_q[release_pick_i[core]];
+      release_ended[core] = 1'b0;
       release_valid[core] = release_req_i[core] && (32'(release_pick_i[core]) < MaxInFlight) &&
                             slot_valid_q[release_pick_i[core]];
       for (int unsigned other = 0; other < core; other++) begin
@@ -120,6 +128,7 @@ module cb_tbl_fv
           release_valid[core] = 1'b0;
         end
       end
+      if (release_valid[core]) release_ended[core] = slot_ended_q[release_pick_i[core]];
     end
   end
 
@@ -171,15 +180,27 @@ module cb_tbl_fv
       .bank_serial_o    (bank_serial)
   );
 
-  // Hold snapshots from take to release
+  // Hold snapshots from take to release, and end pairs of expired jobs at any cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
+      slot_ended_q <= '0;
+      ended_release_q <= 1'b0;
+      referenced_q <= '0;
     end else begin
+      slot_ended_q <= slot_ended_q | (kill_i & slot_valid_q);
       for (int unsigned core = 0; core < NumCores; core++) begin
-        if (release_valid[core]) slot_valid_q[release_pick_i[core]] <= 1'b0;
+        if (release_valid[core]) begin
+          slot_valid_q[release_pick_i[core]] <= 1'b0;
+          slot_ended_q[release_pick_i[core]] <= 1'b0;
+        end
       end
-      if (take) slot_valid_q[take_slot] <= 1'b1;
+      if (take) begin
+        slot_valid_q[take_slot] <= 1'b1;
+        slot_ended_q[take_slot] <= 1'b0;
+      end
+      ended_release_q <= |release_ended;
+      referenced_q <= referenced;
     end
   end
 
@@ -216,6 +237,13 @@ module cb_tbl_fv
       referenced[bank] = expected_refs[bank] != '0;
       mapped[bank] = maps_bank(snap, bank);
       chosen[bank] = bank_serial[bank] != serial_q[bank];
+      staged[bank] = 1'b0;
+      for (int unsigned set = 0; set < NumSets; set++) begin
+        if (u_dut.staged_valid_q[set] && u_dut.staged_bank_q[set] == BankIdxW'(bank)) begin
+          staged[bank] = 1'b1;
+        end
+      end
+      free_bank[bank] = !referenced[bank] && !mapped[bank] && !staged[bank];
     end
   end
 
@@ -254,6 +282,10 @@ module cb_tbl_fv
         !rst_ni || !chosen[bank] || (!referenced[bank] && !mapped[bank]));
   end
 
+  // A bank is free for a load once it is unmapped, not staged and no snapshot holds it
+  fv_bank_free :
+  assert property (@(posedge clk_i) !rst_ni || load_busy || load_bank_free == |free_bank);
+
   fv_load_bank :
   assert property (@(posedge clk_i)
       !rst_ni || !load_busy ||
@@ -289,6 +321,12 @@ module cb_tbl_fv
   cover property (@(posedge clk_i) rst_ni && load_start && in_flight == InFlightW'(MaxInFlight));
   fv_cover_release_take :
   cover property (@(posedge clk_i) rst_ni && &release_valid && take);
+
+  // Release ended pairs with a take and a commit
+  fv_cover_ended_take_commit :
+  cover property (@(posedge clk_i) rst_ni && |release_ended && take && commit_i);
+  fv_cover_ended_both :
+  cover property (@(posedge clk_i) rst_ni && &release_ended);
 `endif
 
 `ifndef FORMAL
@@ -323,6 +361,17 @@ module cb_tbl_fv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       u_dut.ram_we |-> !referenced[write_bank] && !mapped[write_bank])
   else $error("store write into a mapped or held bank");
+
+  sva_bank_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !load_busy |-> load_bank_free == |free_bank)
+  else $error("free bank flag %0d disagrees with the banks in use", load_bank_free);
+
+  sva_ended_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |release_ended ##1 !load_busy && |(referenced_q & ~referenced & free_bank) |->
+      load_bank_free)
+  else $error("bank released by an ended pair not returned to the free pool");
 
   sva_map_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |=> banks_distinct(

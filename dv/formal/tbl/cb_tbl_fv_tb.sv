@@ -23,6 +23,7 @@ module cb_tbl_fv_tb;
   logic take_req;
   logic [NumCores-1:0] release_req;
   logic [NumCores-1:0][SlotW-1:0] release_pick;
+  logic [MaxInFlight-1:0] kill;
   logic arready;
   logic rvalid_req;
   logic [AxiDataW-1:0] rdata;
@@ -41,6 +42,11 @@ module cb_tbl_fv_tb;
   int unsigned releases;
   int unsigned held_commits;
   int unsigned max_refs;
+  int unsigned kills;
+  int unsigned ended_releases;
+  int unsigned ended_with_take;
+  int unsigned ended_with_commit;
+  int unsigned ended_frees;
 
   cb_tbl_fv #(
       .NumCores   (NumCores),
@@ -58,6 +64,7 @@ module cb_tbl_fv_tb;
       .take_req_i       (take_req),
       .release_req_i    (release_req),
       .release_pick_i   (release_pick),
+      .kill_i           (kill),
       .m_axi_arready_i  (arready),
       .rvalid_req_i     (rvalid_req),
       .m_axi_rdata_i    (rdata),
@@ -111,6 +118,14 @@ module cb_tbl_fv_tb;
       if (u_harness.u_dut.evt_loaded_o) staged++;
       if (u_harness.take) takes++;
       releases += $countones(u_harness.release_valid);
+      kills += $countones(kill & u_harness.slot_valid_q & ~u_harness.slot_ended_q);
+      ended_releases += $countones(u_harness.release_ended);
+      if (|u_harness.release_ended && u_harness.take) ended_with_take++;
+      if (|u_harness.release_ended && commit) ended_with_commit++;
+      if (u_harness.ended_release_q &&
+          |(u_harness.referenced_q & ~u_harness.referenced & u_harness.free_bank)) begin
+        ended_frees++;
+      end
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (u_harness.expected_refs[bank] > max_refs) max_refs = u_harness.expected_refs[bank];
       end
@@ -137,6 +152,7 @@ module cb_tbl_fv_tb;
     take_req = 1'b0;
     release_req = '0;
     release_pick = '0;
+    kill = '0;
     arready = 1'b0;
     rvalid_req = 1'b0;
     rdata = '0;
@@ -171,14 +187,25 @@ module cb_tbl_fv_tb;
       end
       stop = $urandom_range(99) < 5;
 
-      // Dispatch and finish decodes
+      // Dispatch and finish decodes, and end some early as a kill does
       take_req = $urandom_range(99) < 10;
+      for (int unsigned slot = 0; slot < MaxInFlight; slot++) begin
+        kill[slot] = $urandom_range(99) < 2;
+      end
       for (int unsigned core = 0; core < NumCores; core++) begin
-        release_req[core] = $urandom_range(99) < 6;
+        release_req[core]  = $urandom_range(99) < 6;
         release_pick[core] = SlotW'($urandom_range(MaxInFlight - 1));
-        rd_req[core] = $urandom_range(99) < 30;
+        if ($urandom_range(99) < 50) begin
+          for (int unsigned slot = 0; slot < MaxInFlight; slot++) begin
+            if (u_harness.slot_ended_q[slot]) begin
+              release_req[core]  = 1'b1;
+              release_pick[core] = SlotW'(slot);
+            end
+          end
+        end
+        rd_req[core]  = $urandom_range(99) < 30;
         rd_bank[core] = BankIdxW'($urandom_range(NumBanks - 1));
-        rd_row[core] = ImageRowW'($urandom);
+        rd_row[core]  = ImageRowW'($urandom);
       end
 
       // Answer image reads with an occasional error
@@ -198,7 +225,12 @@ module cb_tbl_fv_tb;
     $display("cb_tbl_fv_tb: %0d snapshots taken, %0d released, %0d commits over a held bank",
              takes, releases, held_commits);
     $display("cb_tbl_fv_tb: at most %0d snapshots held one bank", max_refs);
-    if (staged < 20 || refused == 0 || takes < 100 || releases < 100 || held_commits == 0 || max_refs < 2) begin
+    $display("cb_tbl_fv_tb: %0d pairs ended, %0d released, %0d with a take, %0d with a commit",
+             kills, ended_releases, ended_with_take, ended_with_commit);
+    $display("cb_tbl_fv_tb: %0d banks freed by the release of an ended pair", ended_frees);
+    if (staged < 20 || refused == 0 || takes < 100 || releases < 100 || held_commits == 0 ||
+        max_refs < 2 || kills < 100 || ended_releases < 100 || ended_with_take < 10 ||
+        ended_with_commit < 2 || ended_frees < 10) begin
       $error("cb_tbl_fv_tb: too few events reached the checks");
     end
     $display("cb_tbl_fv_tb: done");
