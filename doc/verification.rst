@@ -173,15 +173,16 @@ List sorter
    For any candidates and any list size L from 1 to the number of paths, two cycles later the sorter keeps min(L, valid candidates) slots. Each kept slot names a distinct valid candidate with its own metric, the slots are in strictly increasing order of (metric, 2p + b), and no dropped valid candidate goes ahead of a kept one. Together these fix the output.
 
 Reorder buffer
-   Cores return one result to each live entry, in any order and from two cores in the same cycle. Every record leaves in allocation order with the context and result of its own allocation, is never offered before its result has arrived, and is offered in the cycle after its result arrives once it is the oldest. It leaves in any cycle in which ``rec_ready_i`` is high. A refused record stays offered and unchanged, ``free_o``, ``pending_o`` and ``waiting_o`` agree with the harness's shadow queue, and an allocation never lands on a live entry.
+   The harness allocates pairs in job and pair order, as the scheduler does. Jobs may carry deadlines and may be aborted in any cycle, also in the cycle of an allocation or of a result hand-over, and every pair of a job that has expired is allocated as skipped. Cores return one result to each live entry, in any order and from two cores in the same cycle, and may return status aborted once the entry's job has expired. Every record leaves in job and pair order with the context and result of its own allocation, so none is lost or duplicated and each pair yields exactly one record. The skipped records of a job are the tail of its records, and a result that arrived before the expiry, or in its cycle, leaves unchanged. ``kill_mask_o`` is set only for allocated entries of an expired job that wait for their result, from the cycle after the expiry until the result arrives. A record is never offered before its result has arrived and is offered in the cycle after its result arrives once it is the oldest. It leaves in any cycle in which ``rec_ready_i`` is high. A refused record stays offered and unchanged, also across an expiry, ``free_o``, ``pending_o``, ``waiting_o`` and ``probe_hit_o`` agree with the harness's shadow queue, and an allocation never lands on a live entry.
 
 Table store reference counts
-   The harness holds each snapshot taken at ``snap_take_i`` until a core releases it. Every bank's reference count equals the number of held snapshots that map the bank, a load never takes a bank that is mapped or held, and the store is never written in such a bank. Image reads are answered by a slave model with free data, response and timing.
+   The harness holds each snapshot taken at ``snap_take_i`` until a core releases it. A held pair can be ended in any cycle, as a kill ends it, and is then released once like a finished pair, also in the cycle of a take, a commit or another release. Every bank's reference count equals the number of held snapshots that map the bank, the free-bank flag is set exactly when a bank is unmapped, not staged and held by no snapshot, a load never takes a bank that is mapped or held, and the store is never written in such a bank. Image reads are answered by a slave model with free data, response and timing.
 
 The harnesses also carry invariants on the unit's internal state (``fv_inv_*``), which are proved along with the rest. The proofs leave out the following:
 
 * The sorter at 8 paths, the size of the shipped decoder, because its proof did not finish within 20 minutes. It is covered by the harness simulation ``test-fv-sort-8``.
-* The reorder buffer at more than 2 cores and 4 entries, and aborts and core drains, which are not built. The harness simulation also runs at 4 cores and 16 entries.
+* The reorder buffer at more than 2 cores and 4 entries. The harness simulation also runs at 4 cores and 16 entries.
+* The scheduler's side of an expiry. The harness skips every later pair of an expired job by itself, as the scheduler must, so that the scheduler does this is left to its own testbench. That a core ends a killed pair within 32 cycles and releases its snapshot exactly once is not proved either, because no core is in the harnesses.
 * Table store counts above 3, because at most 3 snapshots are in flight. The 6-bit counts overflow only past 63 references.
 * The table store contents, because the RAM macros are replaced by a model with free read data, and more than 2 cores.
 
@@ -477,7 +478,7 @@ The time outside the decoder is 7 cycles a pair on each core in the small build,
 
 ``make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`` gave no false alarm for the floating-point decoder on any of the six codes and at most one for the bit-exact model (3-bit sets at level 8, A = 12), so the ratio that the target names is undefined at that count.
 
-The proofs gave the following run times with ``make -j4 formal`` on an 8-core machine. ``sort-paths2`` took 1 s, ``sort-paths4`` 21 s, ``rob-prove`` 228 s and ``tbl-prove`` 186 s, and the three cover runs reached a full sorted list with a tie, a full reorder buffer that wraps, a load started with every snapshot slot held, and two releases in the cycle of a take.
+The proofs gave the following run times with ``make -j2 formal`` on an 8-core machine shared with other jobs. ``sort-paths2`` took 5 s, ``sort-paths4`` 58 s, ``rob-prove`` 467 s and ``tbl-prove`` 548 s, all proved by k-induction, and the three cover runs reached every cover statement. The reorder buffer and table store proofs include aborts, skipped pairs and ended pairs.
 
 Runs after the last timing changes
 ----------------------------------
@@ -509,7 +510,7 @@ The coverage, mutant and large-build throughput figures above were measured befo
 Not yet verified
 ----------------
 
-* Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* Job abort, slot deadlines, core drain and clock gating are not built. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, and the aborted and skipped statuses never occur at the top level. For the same reason mutant m15 survives. The reorder buffer and table store proofs take aborts, skips and ended pairs at their ports, see Formal proofs.
 * The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.
