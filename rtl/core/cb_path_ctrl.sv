@@ -17,6 +17,7 @@ module cb_path_ctrl
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  logic                                                         start_i,
+    input  logic                                                         abort_i,
     input  list_e                                                        list_size_i,
     input  logic                                                         pbch_i,
     input  logic        [           3:0]                                 n_log2_i,
@@ -28,6 +29,7 @@ module cb_path_ctrl
     output logic                                                         op_valid_o,
     output logic                                                         op_g_o,
     output logic        [           3:0]                                 op_level_o,
+    output logic        [    DepthW-1:0]                                 op_depth_o,
     output logic        [           3:0]                                 op_chunk_o,
     output logic        [      MaxL-1:0]                                 path_active_o,
     input  logic                                                         res_valid_i,
@@ -124,6 +126,7 @@ module cb_path_ctrl
   logic [NodeIdxW:0] node_idx_d, node_idx_q;
   logic [OffsetW-1:0] offset_d, offset_q;
   logic [3:0] op_level_d, op_level_q;
+  logic [DepthW-1:0] op_depth_q;
   logic [3:0] op_chunk_d, op_chunk_q;
   logic op_g_d, op_g_q;
   logic res_node_q;
@@ -575,6 +578,21 @@ module cb_path_ctrl
       take_sums_d = 1'b0;
       state_d = StDone;
     end
+
+    // End a killed decode the same way, with the aborted status and a zero metric
+    if (abort_i && state_q != StIdle && state_q != StDone) begin
+      status_d = STATUS_ABORTED;
+      metric_d = '0;
+      rnti_idx_d = RntiIdxNone;
+      read_clear_o = 1'b1;
+      fork_valid_o = 1'b0;
+      op_valid_o = 1'b0;
+      rank_valid_o = 1'b0;
+      lead_step_d = 1'b0;
+      sort_go_d = 1'b0;
+      take_sums_d = 1'b0;
+      state_d = StDone;
+    end
   end
 
   assign node_addr_o = node_idx_d[NodeIdxW-1:0];
@@ -604,6 +622,7 @@ module cb_path_ctrl
       node_idx_q <= '0;
       offset_q <= '0;
       op_level_q <= '0;
+      op_depth_q <= '0;
       op_chunk_q <= '0;
       op_g_q <= 1'b0;
       res_node_q <= 1'b0;
@@ -631,6 +650,8 @@ module cb_path_ctrl
       node_idx_q <= node_idx_d;
       offset_q <= offset_d;
       op_level_q <= op_level_d;
+      // Register the depth beside the level so that the PE table select decodes a register
+      op_depth_q <= DepthW'(n_log2_i - op_level_d);
       op_chunk_q <= op_chunk_d;
       op_g_q <= op_g_d;
       res_node_q <= op_valid_o && op_at_node;
@@ -701,6 +722,7 @@ module cb_path_ctrl
   // Outputs
   assign op_g_o = op_g_q;
   assign op_level_o = op_level_q;
+  assign op_depth_o = op_depth_q;
   assign op_chunk_o = op_chunk_q;
   assign path_active_o = active_q;
   assign node_level_o = node_level_q;
@@ -754,11 +776,13 @@ module cb_path_ctrl
   `CB_ASSERT(ctrl_fast_node_size,
              state_q == StResult && node_i.cls != NODE_RATE0 |-> level <= 4'(PosW))
   `CB_ASSERT(ctrl_list_size, start_i |-> list_size_i != LIST_NONE)
+  `CB_ASSERT(ctrl_op_depth, state_q == StIssue |-> op_depth_q == DepthW'(n_log2_i - op_level_q))
   `CB_ASSERT(ctrl_node_level_settled, state_q == StResult |-> node_level_q == level)
   `CB_ASSERT(
       ctrl_best_settled,
       state_q == StSelect |-> best_active_q === best_active && best_passing_q === best_passing)
   `CB_ASSERT(ctrl_done_pulse, done_o |=> !done_o && !busy_o)
+  `CB_ASSERT(ctrl_abort_ends, abort_i && busy_o && state_q != StDone |=> state_q == StDone)
   `CB_ASSERT(ctrl_nodes_present, start_i |-> num_nodes_i != '0)
 `endif
 

@@ -14,11 +14,13 @@ module cb_plan
     input  logic     [         2:0] prep_al_log2_i,
     output logic                    idle_ready_o,
     input  logic                    swap_i,
+    input  logic                    drop_i,
     output logic     [         3:0] n_log2_o,
     output rm_mode_e                rm_mode_o,
     output logic     [      KW-1:0] k_o,
     output logic     [         7:0] a_len_o,
     output logic                    pbch_o,
+    output logic     [  ClassW-1:0] code_class_o,
     output logic     [  NodeIdxW:0] num_nodes_o,
     input  logic     [NodeIdxW-1:0] node_addr_i,
     output node_t                   node_o,
@@ -51,6 +53,7 @@ module cb_plan
     rm_mode_e          rm_mode;
     logic [KW-1:0]     k;
     logic [NodeIdxW:0] num_nodes;
+    logic [ClassW-1:0] code_class;
   } plan_code_t;
 
   state_e state_d, state_q;
@@ -123,6 +126,7 @@ module cb_plan
         state_d = StScan;
       end
       StScan: begin
+        build_d.code_class = code_class_index(build_q.n_log2, build_q.k);
         if (tree_start) begin
           state_d = StTree;
         end
@@ -140,6 +144,8 @@ module cb_plan
         if (swap_i) begin
           active_d = ready_half_q;
           state_d  = StFree;
+        end else if (drop_i) begin
+          state_d = StFree;
         end
       end
       default: state_d = StFree;
@@ -248,6 +254,7 @@ module cb_plan
   assign k_o = code_q[active_q].k;
   assign a_len_o = code_q[active_q].a_len;
   assign pbch_o = code_q[active_q].pbch;
+  assign code_class_o = code_q[active_q].code_class;
   assign num_nodes_o = code_q[active_q].num_nodes;
   assign node_o = node_t'(node_rdata[read_half_q]);
   assign unused_node_addr = ^node_addr_i[NodeIdxW-1:NodeAddrW];
@@ -284,7 +291,7 @@ module cb_plan
   `CB_ASSERT(BuildWithinBudget, build_cycles_q < 10'd600)
 `endif
 
-  `CB_ASSERT(PrepHeld, prep_valid_i && !prep_ready_o |=> prep_valid_i)
+  `CB_ASSERT(PrepHeld, prep_valid_i && !prep_ready_o && !drop_i |=> prep_valid_i)
   `CB_ASSERT(PrepStable, prep_valid_i && !prep_ready_o |=> $stable({prep_a_len_i, prep_pbch_i,
                                                                     prep_al_log2_i}))
   `CB_ASSERT(PayloadInRange, accept |-> prep_a_len_i >= 8'(MinA) && prep_a_len_i <= 8'(MaxA))
@@ -293,7 +300,9 @@ module cb_plan
              accept |-> (EW'(prep_a_len_i) + EW'(CrcW)) <= EW'(LlrsPerUnit) << prep_al_log2_i)
   `CB_ASSERT(LevelInRange, accept |-> prep_al_log2_i <= 3'd4)
   `CB_ASSERT(SwapWhenReady, swap_i |-> idle_ready_o)
+  `CB_ASSERT(SwapOrDrop, !(swap_i && drop_i))
   `CB_ASSERT(NodesFit, tree_done |-> tree_nodes <= (NodeIdxW + 1)'(NodeDepth))
+  `CB_ASSERT(ClassInRange, tree_done |-> build_q.code_class < ClassW'(NumCodeClasses))
   `CB_ASSERT(ActiveStable, !swap_i |=> active_q == $past(active_q))
   `CB_ASSERT_KNOWN(PrepReadyKnown, prep_ready_o)
   `CB_ASSERT_KNOWN(IdleReadyKnown, idle_ready_o)
