@@ -36,6 +36,7 @@ module cb_top_tb #(
   localparam logic [15:0] RegCoreOnline = 16'h0100;
   localparam logic [15:0] RegCoreStatus = 16'h0104;
   localparam logic [15:0] RegAbort = 16'h0108;
+  localparam logic [15:0] RegOwedClear = 16'h010C;
   localparam logic [15:0] RegStaging = 16'h1000;
   localparam logic [15:0] RegCand = 16'h1400;
 
@@ -47,6 +48,7 @@ module cb_top_tb #(
   localparam int unsigned IrqTableLoaded = 4;
   localparam int unsigned IrqTableError = 5;
   localparam int unsigned IrqWriteError = 6;
+  localparam int unsigned IrqAborted = 7;
   localparam int unsigned ErrOverflow = 0;
   localparam int unsigned ErrPartialUnit = 1;
   localparam int unsigned ErrOrphan = 2;
@@ -55,6 +57,10 @@ module cb_top_tb #(
   localparam int unsigned ErrRefusedFull = 5;
   localparam int unsigned ErrRefusedHeader = 6;
   localparam int unsigned ErrWriteResp = 7;
+  localparam int unsigned ErrRefusedStaging = 8;
+  localparam int unsigned ErrRefusedTag = 9;
+  localparam int unsigned ErrRefusedOwed = 10;
+  localparam int unsigned StatusOwed = 11;
 
   localparam int Okay = 0;
   localparam int SlvErr = 2;
@@ -65,6 +71,11 @@ module cb_top_tb #(
   localparam int unsigned StatusEarlyTerm = 2;
   localparam int unsigned StatusInvalid = 3;
   localparam int unsigned StatusNoTable = 4;
+  localparam int unsigned StatusAborted = 5;
+  localparam int unsigned StatusSkipped = 6;
+
+  // Largest decoder cycle count of a pair, the full-decode target
+  localparam int unsigned DecodeBudget = 1500;
 
   localparam real ClockPeriodNs = 2.604;
 
@@ -339,6 +350,30 @@ module cb_top_tb #(
     if (s_axil_wvalid && s_axil_wready) w_cycle <= cycle;
   end
 
+  // Records written, counted at each write response
+  int unsigned records_written = 0;
+  int unsigned write_records[$];
+  int unsigned burst_log[$];
+  int unsigned written_target = 0;
+  longint unsigned written_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        write_records.push_back((int'(m_axi_awlen) + 1) / 2);
+        burst_log.push_back((int'(m_axi_awlen) + 1) / 2);
+      end
+      if (m_axi_bvalid && m_axi_bready && write_records.size() != 0) begin
+        records_written += write_records.pop_front();
+        if (written_target != 0 && records_written >= written_target && written_cycle == 0)
+          written_cycle = cycle;
+      end
+    end
+  end
+
+  // Deadline word of the staged job
+  logic [30:0] staged_deadline = '0;
+
   // Register interface knobs, in percent
   int unsigned axil_stall = 20;
   bit write_lock = 0;
@@ -447,6 +482,7 @@ module cb_top_tb #(
     if (resp != expected)
       fail($sformatf("write %h = %h got response %0d, expected %0d", addr, data, resp, expected));
     if (resp == Okay && in_staging(addr)) tb_staging_write(int'(addr - RegStaging), int'(data));
+    if (resp == Okay && addr == RegStaging + 16'h008) staged_deadline = data[30:0];
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
@@ -489,6 +525,19 @@ module cb_top_tb #(
   int unsigned stream_gap = 20;
   bit stream_busy = 0;
   int unsigned fills_sent = 0;
+  int stream_pause_at = -1;
+  bit stream_paused = 0;
+
+  // Stream beats taken, and the cycle of the last tlast
+  int unsigned stream_beats = 0;
+  longint unsigned tlast_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+      stream_beats <= stream_beats + 1;
+      if (s_axis_tlast) tlast_cycle <= cycle;
+    end
+  end
 
   // Send a fill: units whole units, then extra beats; a partial fill ends inside a unit
   task automatic send_fill(input int fill, input int tag, input int units,
@@ -504,6 +553,13 @@ module cb_top_tb #(
     kept = units > int'(SLOT_UNITS) ? int'(SLOT_UNITS) : units;
     for (int beat = 0; beat < total && epoch == my_epoch; beat++) begin
       @(negedge clk);
+
+      // Hold the source at a chosen beat until the test lets it go
+      if (beat == stream_pause_at) begin
+        s_axis_tvalid = 1'b0;
+        stream_paused = 1;
+        while (stream_paused && epoch == my_epoch) @(negedge clk);
+      end
       while (chance(stream_gap) && epoch == my_epoch) begin
         s_axis_tvalid = 1'b0;
         s_axis_tdata = {4{$urandom}};
@@ -614,6 +670,7 @@ module cb_top_tb #(
     int tag;
     int gen_low;
     bit gen_exact;
+    bit may_end;
   } expect_t;
 
   expect_t expected[$];
@@ -627,6 +684,13 @@ module cb_top_tb #(
   bit gen_exact_default = 1;
   int last_set = -1;
   int unsigned set_changes = 0;
+  int skipped_job = -1;
+  int unsigned ended_records = 0;
+  int unsigned records_posted = 0;
+  int unsigned aborted_of_job[int];
+  int unsigned skipped_of_job[int];
+  int first_ended_pair[int];
+  int unsigned aborted_decoding = 0;
 
   function automatic string status_name(int status);
     case (status)
@@ -671,8 +735,9 @@ module cb_top_tb #(
     cycles = int'(record[107:96]);
 
     // Check the generation against the commits of the test
-    if (status_got == StatusInvalid) begin
-      if (generation != 0) fail($sformatf("invalid record with generation %0d", generation));
+    if (status_got == StatusInvalid || (entry.may_end && status_got == StatusSkipped)) begin
+      if (generation != 0)
+        fail($sformatf("%s record with generation %0d", status_name(status_got), generation));
       generation = entry.gen_low;
     end else if (entry.gen_exact && generation != entry.gen_low) begin
       fail($sformatf("record %0d generation %0d, expected %0d", index, generation,
@@ -688,6 +753,15 @@ module cb_top_tb #(
     status = tb_expect(entry.job, entry.pair, generation, want);
     if (status < 0) begin
       fail($sformatf("no model result for job %0d pair %0d", entry.job, entry.pair));
+      return;
+    end
+
+    // Skipped records close their job
+    if (entry.job == skipped_job && status_got != StatusSkipped)
+      fail($sformatf("record %0d (job %0d pair %0d) is %s after a skipped record of its job",
+                     index, entry.job, entry.pair, status_name(status_got)));
+    if (entry.may_end && (status_got == StatusAborted || status_got == StatusSkipped)) begin
+      check_ended_record(record, want, status, index, entry);
       return;
     end
 
@@ -732,6 +806,66 @@ module cb_top_tb #(
     records_checked++;
   endfunction
 
+  // Aborted and skipped records: fixed fields, and the pair identity from the model
+  function automatic void check_ended_record(logic [255:0] record, logic [255:0] want,
+                                             int status, int unsigned index, expect_t entry);
+    int status_got = int'(record[35:32]);
+    int cycles = int'(record[107:96]);
+    logic [255:0] fixed;
+    int mismatches = 0;
+    compare_field("job tag", record, want, 0, 16, mismatches);
+    compare_field("pair", record, want, 16, 8, mismatches);
+    compare_field("candidate", record, want, 24, 8, mismatches);
+    compare_field("size index", record, want, 36, 2, mismatches);
+    compare_field("list size", record, want, 38, 2, mismatches);
+    fixed = '0;
+    fixed[47:44] = 4'hF;
+    if (status_got == StatusAborted) begin
+      if (status == StatusInvalid) begin
+        fail("aborted record of an invalid pair, which is never dispatched");
+        mismatches++;
+      end
+      compare_field("payload length", record, want, 108, 8, mismatches);
+      if (cycles > int'(DecodeBudget)) begin
+        fail($sformatf("aborted record with a cycle count of %0d, over %0d", cycles,
+                       DecodeBudget));
+        mismatches++;
+      end
+    end else begin
+      compare_field("generation", record, fixed, 80, 16, mismatches);
+      compare_field("payload length", record, fixed, 108, 8, mismatches);
+      if (cycles != 0) begin
+        fail($sformatf("skipped record with a cycle count of %0d", cycles));
+        mismatches++;
+      end
+      skipped_job = entry.job;
+    end
+    compare_field("set", record, fixed, 40, 4, mismatches);
+    compare_field("rnti index", record, fixed, 44, 4, mismatches);
+    compare_field("rnti value", record, fixed, 48, 16, mismatches);
+    compare_field("metric", record, fixed, 64, 16, mismatches);
+    compare_field("payload", record, fixed, 116, 140, mismatches);
+    if (mismatches != 0)
+      fail($sformatf("record %0d (job %0d tag %h pair %0d, %s, model %s) differs", index,
+                     entry.job, entry.tag, entry.pair, status_name(status_got),
+                     status_name(status)));
+    if (status_got == StatusAborted) begin
+      aborted_of_job[entry.job]++;
+      if (cycles != 0) aborted_decoding++;
+    end else begin
+      skipped_of_job[entry.job]++;
+    end
+    if (!first_ended_pair.exists(entry.job)) first_ended_pair[entry.job] = entry.pair;
+    status_count[status_got]++;
+    ended_records++;
+    records_checked++;
+  endfunction
+
+  // Records of a job that is about to be aborted may end early
+  function automatic void mark_may_end(int job);
+    foreach (expected[i]) if (expected[i].job == job) expected[i].may_end = 1;
+  endfunction
+
   // Doorbell: expected records go in first, because the host may see them before the response
   task automatic post(input int fill, output int job, input int expected_resp = Okay,
                       input bit gen_exact = 1);
@@ -743,13 +877,15 @@ module cb_top_tb #(
     job = tb_job_post(fill);
     for (int p = 0; p < pairs; p++)
       expected.push_back('{job: job, pair: p, tag: tb_job_tag(job), gen_low: gen_low,
-                           gen_exact: gen_exact && gen_exact_default});
+                           gen_exact: gen_exact && gen_exact_default,
+                           may_end: staged_deadline != 0});
     axil_write(RegDoorbell, $urandom, 4'hF, resp);
     if (resp == Aborted) return;
     if (resp != expected_resp)
       fail($sformatf("doorbell got response %0d, expected %0d", resp, expected_resp));
     if (resp == Okay) begin
       jobs_accepted++;
+      records_posted += pairs;
     end else begin
       for (int p = 0; p < pairs; p++) void'(expected.pop_back());
       job = -1;
@@ -854,6 +990,17 @@ module cb_top_tb #(
     reg_check(RegStatus, 32'h0, 32'h670);
     reg_check(RegJobStatus, jobs_accepted << 16, 32'hFFFF_0000);
     reg_check(RegCoreStatus, 32'h0, 32'hF);
+    check_aborted_irq();
+  endtask
+
+  // IRQ_STATUS.ABORTED against the aborted and skipped records since it was cleared
+  task automatic check_aborted_irq();
+    reg_check(RegIrqStatus, ended_records != 0 ? 32'(1 << IrqAborted) : 32'h0,
+              32'(1 << IrqAborted));
+    if (ended_records != 0) begin
+      reg_write(RegIrqStatus, 32'(1 << IrqAborted));
+      ended_records = 0;
+    end
   endtask
 
   // Table images
@@ -980,6 +1127,7 @@ module cb_top_tb #(
     peer_rst_n = 1'b0;
     quiet_drivers();
     expected.delete();
+    scoreboard_reset();
     host_rd = '0;
     u_mem.host_read_valid = 0;
     u_mem.write_slot = 0;
@@ -999,6 +1147,7 @@ module cb_top_tb #(
     @(negedge clk);
     rst_n = 1'b0;
     expected.delete();
+    scoreboard_reset();
     host_rd = '0;
     u_mem.host_read_valid = 0;
     u_mem.write_slot = 0;
@@ -1008,6 +1157,16 @@ module cb_top_tb #(
     tb_staging_clear();
     jobs_accepted = 0;
   endtask
+
+  function automatic void scoreboard_reset();
+    staged_deadline = '0;
+    skipped_job = -1;
+    ended_records = 0;
+    records_posted = 0;
+    records_written = 0;
+    write_records.delete();
+    burst_log.delete();
+  endfunction
 
   function automatic void quiet_drivers();
     s_axis_tvalid = 1'b0;
@@ -1037,6 +1196,9 @@ module cb_top_tb #(
     stream_gap = 15;
     host_delay = 0;
     host_batch = 0;
+    stream_pause_at = -1;
+    stream_paused = 0;
+    u_mem.b_hold = 0;
   endtask
 
   // Common start of a test: reset, ring, interrupts and tables
@@ -1051,6 +1213,7 @@ module cb_top_tb #(
   endtask
 
   `include "cb_top_tb_tests.svh"
+  `include "cb_top_tb_abort.svh"
 
   // Test runner
   initial begin
@@ -1093,6 +1256,7 @@ module cb_top_tb #(
       cycles_max = 0;
       cycles_sum = 0;
       cycles_decodes = 0;
+      aborted_decoding = 0;
       generations_seen.delete();
       set_changes = 0;
       last_set = -1;
@@ -1100,9 +1264,10 @@ module cb_top_tb #(
       $display("[%0d] %s: start", cycle, test_name);
       run_test(test_name);
       watchdog_limit = 0;
-      $display("[%0d] %s: %0d records (ok %0d, crc-fail %0d, early-term %0d, invalid %0d, no-table %0d), decode cycles max %0d",
+      $display("[%0d] %s: %0d records (ok %0d, crc-fail %0d, early-term %0d, invalid %0d, no-table %0d, aborted %0d, skipped %0d), decode cycles max %0d",
                cycle, test_name, records_checked, status_count[0], status_count[1],
-               status_count[2], status_count[3], status_count[4], cycles_max);
+               status_count[2], status_count[3], status_count[4], status_count[5],
+               status_count[6], cycles_max);
       if (failures() == previous) begin
         $display("top: %s PASS", test_name);
         passed++;

@@ -44,6 +44,7 @@ module cb_top_tb_mem (
   int unsigned r_delay_max = 0;
   int unsigned r_stall = 0;
   int unsigned r_error = 0;
+  bit b_hold = 0;
 
   // Ring window and image windows that the block may touch
   logic [39:0] ring_base = '0;
@@ -204,7 +205,7 @@ module cb_top_tb_mem (
       wready <= (aw_queue.size() != 0) && !chance(w_stall);
 
       // Response after a random delay
-      if ((!bvalid || bready) && b_pending != 0) begin
+      if ((!bvalid || bready) && b_pending != 0 && !b_hold) begin
         if (b_wait == 0) b_wait = (b_delay_max == 0) ? 1 : 1 + $urandom % b_delay_max;
         b_wait--;
         if (b_wait == 0) begin

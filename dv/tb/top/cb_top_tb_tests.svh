@@ -319,20 +319,37 @@
     expect_min("no-table records", status_count[StatusNoTable], 4);
   endtask
 
-  // Refused doorbells: each header rule, the full queue, and fills left behind
-  task automatic refuse(job_desc desc, input int result, input int skip_cand = -1);
+  // ERR_DETAIL bit of each refusal result
+  function automatic int unsigned refusal_bit(int result);
+    case (result)
+      2: return ErrRefusedFull;
+      3: return ErrRefusedHeader;
+      4: return ErrRefusedTag;
+      5: return ErrRefusedOwed;
+      default: return ErrRefusedStaging;
+    endcase
+  endfunction
+
+  localparam logic [31:0] RefusalBits = 32'h0000_0760;
+
+  // Doorbell refused with a given result, then its status bits cleared
+  task automatic refused_doorbell(input int result);
     int job;
     logic [31:0] previous;
     reg_read(RegJobStatus, previous);
-    stage(desc, skip_cand);
     post(-1, job, SlvErr);
-    reg_check(RegJobStatus, {previous[31:16], 14'd0, 2'(result)}, 32'hFFFF_0003);
+    reg_check(RegJobStatus, {previous[31:16], 13'd0, 3'(result)}, 32'hFFFF_0007);
     reg_check(RegIrqStatus, 32'(1 << IrqDoorbellRefused), 32'(1 << IrqDoorbellRefused));
-    reg_check(RegErrDetail, 32'(1 << (result == 2 ? ErrRefusedFull : ErrRefusedHeader)),
-              32'h60);
+    reg_check(RegErrDetail, 32'(1 << refusal_bit(result)), RefusalBits);
     reg_write(RegIrqStatus, 32'(1 << IrqDoorbellRefused));
-    reg_write(RegErrDetail, 32'h60);
-    reg_check(RegErrDetail, 32'h0, 32'h60);
+    reg_write(RegErrDetail, RefusalBits);
+    reg_check(RegErrDetail, 32'h0, RefusalBits);
+  endtask
+
+  // Refused doorbells: each header rule, the full queue, and fills left behind
+  task automatic refuse(job_desc desc, input int result, input int skip_cand = -1);
+    stage(desc, skip_cand);
+    refused_doorbell(result);
   endtask
 
   task automatic test_doorbell();
@@ -384,7 +401,7 @@
     desc.count_override = 1;
     reg_write(RegStaging + 16'h004, desc.header1());
     post(-1, job, SlvErr);
-    reg_check(RegJobStatus, 32'h3, 32'h3);
+    reg_check(RegJobStatus, 32'h3, 32'h7);
     desc.count_override = -1;
     desc.cand.delete();
     for (int c = 0; c < 128; c++)
@@ -393,7 +410,7 @@
     stage(desc);
     send_fill(fills[0], desc.fill_tag, 64);
     post(fills[0], job);
-    reg_check(RegJobStatus, 32'h0000_FF01, 32'h0000_FF03);
+    reg_check(RegJobStatus, 32'h0000_FF01, 32'h0000_FF07);
     wait_records();
     reg_write(RegIrqStatus, 32'hFF);
     reg_write(RegErrDetail, 32'hFF);
@@ -412,8 +429,8 @@
     reg_write(RegStaging + 16'h000, 32'h1234, SlvErr);
     reg_write(RegCand, cand_word(0, 4, 1), SlvErr);
     post(-1, job, SlvErr);
-    reg_check(RegJobStatus, 32'h2, 32'h3);
-    reg_check(RegErrDetail, 32'(1 << ErrRefusedFull), 32'h60);
+    reg_check(RegJobStatus, 32'h2, 32'h7);
+    reg_check(RegErrDetail, 32'(1 << ErrRefusedFull), RefusalBits);
     reg_check(RegIrqStatus, 32'(1 << IrqDoorbellRefused), 32'(1 << IrqDoorbellRefused));
     for (int j = 0; j < 4; j++) send_fill(fills[j], 110 + j, 64);
     wait_records();
@@ -469,7 +486,7 @@
     send_fill(fills[2], 132, 64);
     wait_records();
     reg_check(RegErrDetail, 32'h0, 32'(1 << ErrOrphan));
-    reg_check(RegJobStatus, 32'h1, 32'h3);
+    reg_check(RegJobStatus, 32'h1, 32'h7);
 
     // Two fills with one tag ahead of their doorbells: each job binds the older one
     note("two fills with the same tag ahead of their jobs");
@@ -1013,7 +1030,6 @@
     reg_check(RegRingThresh, 32'h0010);
     reg_write(RegCtrl, 32'h1, SlvErr, 4'b0001);
     reg_check(RegCtrl, 32'h0);
-    reg_write(RegStaging, 32'h1, SlvErr, 4'b1110);
     reg_read(16'h001C, data, SlvErr);
     if (data != 0) fail($sformatf("unlisted read returned %h", data));
     reg_read(16'h0200, data, SlvErr);
@@ -1051,6 +1067,9 @@
     reg_check(RegIrqStatus, 32'h0, 32'h2);
     reg_write(RegRingThresh, 32'h0);
     reg_write(RegIrqEnable, 32'h0);
+
+    // Leave a rejected staging write last, because the next doorbell would report it
+    reg_write(RegStaging, 32'h1, SlvErr, 4'b1110);
   endtask
 
   // A read and a write of one register close together: the order of acceptance decides
@@ -1242,6 +1261,19 @@
       "random": test_random();
       "throughput": throughput(4, "level 4");
       "throughput16": throughput(16, "level 16");
+      "abort_queued": test_abort_queued();
+      "abort_active": test_abort_active();
+      "abort_backpressure": test_abort_backpressure();
+      "abort_sweep": test_abort_sweep();
+      "owed": test_owed();
+      "tag_reuse": test_tag_reuse();
+      "refusal_order": test_refusal_order();
+      "deadline_reuse": test_deadline_reuse();
+      "ring_space": test_ring_space();
+      "stop_fill": test_stop_fill();
+      "drain": test_drain();
+      "drain_abort": test_drain_abort();
+      "reset_abort": test_reset_abort();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -13,15 +13,21 @@ top_params = $(addprefix -G ,$(PARAMS_$(1)))
 top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $(call top_params,$(1)))
 
 # CI sets, the small one split in two runs that make -j2 can overlap
-TOP_TESTS_A := regs,unaligned,meet,smoke,invalid,doorbell,errors,reset,stop,thresh,dci
+TOP_TESTS_A := regs,unaligned,meet,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill
 TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3
-TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset
+TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space
 TOP_TESTS_LONG := throughput16,random
+
+# Abort, deadline, owed-fill, drain and refusal tests that fail until the design has the
+# features, kept out of CI and run one simulation each so that a hang stops only its own test
+TOP_TESTS_ABORT := abort_queued,abort_active,abort_backpressure,owed,tag_reuse,refusal_order,drain,drain_abort,reset_abort
+TOP_TESTS_LARGE_ABORT := abort_sweep,deadline_reuse,abort_active,abort_queued,drain,drain_abort
 
 TESTS += top-test top-large-test
 
 .PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames
 .PHONY: top-large-test top-large-throughput top-verilator coverage
+.PHONY: top-abort-test top-large-abort-test
 
 # Table images come from the table generator, written once into the build folder
 $(TOP_TB_IMAGES)/boundaries.txt: tables/gen_tables.py tables/image.py
@@ -52,6 +58,26 @@ top-test: top-test-a top-test-b
 top-large-test: top-images
 	@echo "test: top-level set of the large build, seed $(SEED)"
 	$(call top_sim,large) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_LARGE) +random_jobs=6
+
+# Each test in its own run, a summary line each, and a failure at the end if any failed
+define top_each
+	@mkdir -p $(TOP_TB_BUILD)/each
+	@status=0; \
+	for test in $(subst $(top_comma), ,$(2)); do \
+	  echo "test: $$test ($(1) build), seed $(SEED)"; \
+	  $(call top_sim,$(1)) $(TOP_TB_ARGS) +tests=$$test +watchdog=400000 \
+	    > $(TOP_TB_BUILD)/each/$(1)-$$test.log 2>&1 || status=1; \
+	  grep -hE '^top: [a-z0-9_]+ (PASS|FAIL)' $(TOP_TB_BUILD)/each/$(1)-$$test.log \
+	    || { echo "top: $$test FAIL (no result line)"; status=1; }; \
+	done; \
+	exit $$status
+endef
+
+top-abort-test: top-images
+	$(call top_each,small,$(TOP_TESTS_ABORT))
+
+top-large-abort-test: top-images
+	$(call top_each,large,$(TOP_TESTS_LARGE_ABORT))
 
 # 256 decodes at levels 4 and 16 take over two CPU minutes, so they stay out of CI
 top-large-throughput: top-images
