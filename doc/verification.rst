@@ -100,6 +100,16 @@ Top-level testbench
      - random jobs, fills, ring sizes and thresholds with backpressure everywhere
    * - ``throughput``, ``throughput16``
      - 64 full decodes a core (N = 512, K = 164, L = 8) at level 4 or 16, checked against 110,000 cycles from the doorbell to the last write response and against 1,500 decoder cycles
+   * - ``stop_fill``, ``ring_space``
+     - ``STATUS.IDLE`` held at 0 under ``CTRL.STOP`` until a paused fill's tlast is taken, and a ring of 16 with ``RING_THRESH`` 12 that completes a 17-pair job only if a burst is shortened to the free entries
+   * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
+     - abort of a queued job, of the active job in its gather, its decode and after its last dispatch, aborts swept across the doorbell and the fill's tlast, waiting records kept under write backpressure, and a deadline expiring after the queue entry was reused. The last record of an aborted job must be written within 8 + 32 + S + 6R cycles of the abort on a fast write channel, where S is the number of skipped records and R the number not yet written
+   * - ``owed``, ``tag_reuse``, ``refusal_order``
+     - owed fills, refusals with results 4, 5 and 6 in the specified order, ``OWED_CLEAR`` and eviction of the oldest owed claim
+   * - ``drain``, ``drain_abort``, ``reset_abort``
+     - drain of one and of every core under traffic, the online bit changed around the drain, a deadline with every core offline, abort with drain, and reset during a drain and an abort
+
+For a job with a deadline or an abort, each record must equal the model's, or be aborted with the model's pair identity, A' and generation and the fixed fields that the interface specification gives, or be skipped with those fixed fields. Skipped records must close their job. Every other job must match the model exactly. ``IRQ_STATUS.ABORTED`` must be set exactly when an aborted or skipped record was written since it was cleared.
 
 The tests run in the following sets.
 
@@ -112,12 +122,20 @@ The tests run in the following sets.
      - in ``make ci``
    * - ``top-test``
      - small
-     - every test above but ``throughput16``, in two runs of 11 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - every test above but ``throughput16``, ``ring_space`` and those of the two abort sets, in two runs of 12 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
      - yes
    * - ``top-large-test``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``
      - yes
+   * - ``top-abort-test``
+     - small
+     - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, ``reset_abort``, one simulator run each
+     - no, because the design does not have these features yet
+   * - ``top-large-abort-test``
+     - large
+     - ``abort_sweep``, ``deadline_reuse``, ``abort_active``, ``abort_queued``, ``drain``, ``drain_abort``, one simulator run each
+     - no, as above
    * - ``top-large-throughput``
      - large
      - ``throughput`` and ``throughput16``, 256 decodes each, about two CPU minutes
