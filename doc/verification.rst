@@ -104,8 +104,8 @@ Top-level testbench
      - ``STATUS.IDLE`` held at 0 under ``CTRL.STOP`` until a paused fill's tlast is taken, and a ring of 16 with ``RING_THRESH`` 12 that completes a 17-pair job only if a burst is shortened to the free entries
    * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
      - abort of a queued job, of the active job in its gather, its decode and after its last dispatch, aborts swept across the doorbell and the fill's tlast, waiting records kept under write backpressure, and a deadline expiring after the queue entry was reused. The last record of an aborted job must be written within 8 + 32 + S + 6R cycles of the abort on a fast write channel, where S is the number of skipped records and R the number not yet written
-   * - ``owed``, ``tag_reuse``, ``refusal_order``
-     - owed fills, refusals with results 4, 5 and 6 in the specified order, ``OWED_CLEAR`` and eviction of the oldest owed claim
+   * - ``regs_abort``, ``owed``, ``tag_reuse``, ``refusal_order``
+     - access rules of ``ABORT``, ``OWED_CLEAR`` and ``CORE_STATUS``, owed fills, refusals with results 4, 5 and 6 in the specified order, ``OWED_CLEAR`` and eviction of the oldest owed claim
    * - ``drain``, ``drain_abort``, ``reset_abort``
      - drain of one and of every core under traffic, the online bit changed around the drain, a deadline with every core offline, abort with drain, and reset during a drain and an abort
 
@@ -122,7 +122,7 @@ The tests run in the following sets.
      - in ``make ci``
    * - ``top-test``
      - small
-     - every test above but ``throughput16``, ``ring_space`` and those of the two abort sets, in two runs of 12 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - every test above but ``throughput16``, ``ring_space`` and those of the two abort sets, in two runs of 13 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
      - yes
    * - ``top-large-test``
      - large
@@ -130,7 +130,7 @@ The tests run in the following sets.
      - yes
    * - ``top-abort-test``
      - small
-     - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, ``reset_abort``, one simulator run each
+     - ``regs_abort``, ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, one simulator run each
      - no, because the design does not have these features yet
    * - ``top-large-abort-test``
      - large

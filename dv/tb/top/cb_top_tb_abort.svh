@@ -109,6 +109,31 @@
     return value;
   endfunction
 
+  // Access rules of the abort, drain and owed-fill registers
+  task automatic test_regs_abort();
+    logic [31:0] data;
+    start_block(-1);
+    reg_write(RegAbort, 32'h0000_BEEF);
+    reg_write(RegAbort, 32'hFFFF_FFFF);
+    reg_write(RegOwedClear, 32'h0);
+    reg_read(RegAbort, data, SlvErr);
+    if (data != 0) fail($sformatf("read of ABORT returned %h", data));
+    reg_read(RegOwedClear, data, SlvErr);
+    if (data != 0) fail($sformatf("read of OWED_CLEAR returned %h", data));
+    reg_write(RegCoreStatus, 32'hFFFF_FFFF, SlvErr);
+    reg_check(RegCoreStatus, 32'h0);
+    reg_write(RegCoreOnline, 32'h0);
+    wait_core_states(all_states(2));
+    reg_check(RegCoreOnline, 32'h0);
+    reg_check(RegCoreStatus, 32'((1 << NUM_CORES) - 1) << 8, 32'h0000_0F0F);
+    reg_write(RegCoreOnline, 32'hFFFF_FFFF);
+    wait_core_states(all_states(0));
+    reg_check(RegCoreOnline, 32'((1 << NUM_CORES) - 1));
+    reg_check(RegStatus, 32'h1, 32'hFFF);
+    reg_check(RegIrqStatus, 32'h0);
+    reg_check(RegErrDetail, 32'h0);
+  endtask
+
   // A queued job aborted with its fill in a slot, and two jobs of one fill tag
   task automatic test_abort_queued();
     int fill_long;

@@ -1261,6 +1261,7 @@
       "random": test_random();
       "throughput": throughput(4, "level 4");
       "throughput16": throughput(16, "level 16");
+      "regs_abort": test_regs_abort();
       "abort_queued": test_abort_queued();
       "abort_active": test_abort_active();
       "abort_backpressure": test_abort_backpressure();
