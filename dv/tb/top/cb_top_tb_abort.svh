@@ -115,6 +115,7 @@
     start_block(-1);
     reg_write(RegAbort, 32'h0000_BEEF);
     reg_write(RegAbort, 32'hFFFF_FFFF);
+    reg_write(RegAbort, 32'h0000_1234, SlvErr, 4'b0011);
     reg_write(RegOwedClear, 32'h0);
     reg_read(RegAbort, data, SlvErr);
     if (data != 0) fail($sformatf("read of ABORT returned %h", data));
