@@ -460,6 +460,9 @@ module cb_top_tb #(
       if (s_axil_rvalid && s_axil_rready && epoch == my_epoch) begin
         resp = int'(s_axil_rresp);
         data = s_axil_rdata;
+        if ($isunknown({s_axil_rresp, s_axil_rdata}))
+          fail($sformatf("read %h returned unknown bits: response %b data %h", addr,
+                         s_axil_rresp, s_axil_rdata));
         break;
       end
       @(negedge clk);

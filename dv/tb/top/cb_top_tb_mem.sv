@@ -189,6 +189,7 @@ module cb_top_tb_mem (
           fail("write data without an address");
         end else begin
           if (wstrb != '1) fail($sformatf("write strobes %h, expected all ones", wstrb));
+          if ($isunknown({wdata, wlast})) fail($sformatf("write data with unknown bits: %h", wdata));
           if (wlast != (w_beat == aw_queue[0].beats - 1))
             fail($sformatf("wlast %0d on beat %0d of %0d", wlast, w_beat, aw_queue[0].beats));
           tb_mem_write(longint'(aw_queue[0].addr) + 16 * w_beat, wdata);
