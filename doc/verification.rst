@@ -113,6 +113,8 @@ Top-level testbench
      - ``STATUS.IDLE`` held at 0 under ``CTRL.STOP`` until a paused fill's tlast is taken, and a ring of 16 with ``RING_THRESH`` 12 that completes a 17-pair job only if a burst is shortened to the free entries
    * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
      - abort of a queued job, of the active job in its gather, its decode and after its last dispatch, aborts swept across the doorbell and the fill's tlast, waiting records kept under write backpressure, and a deadline expiring after the queue entry was reused. The last record of an aborted job must be written within 8 + 32 + S + 6R cycles of the abort on a fast write channel, where S is the number of skipped records and R the number not yet written
+   * - ``scoreboard``
+     - the aborted and skipped record checks on crafted records, which must accept every allowed record and reject each broken rule
    * - ``regs_abort``, ``owed``, ``tag_reuse``, ``refusal_order``
      - access rules of ``ABORT``, ``OWED_CLEAR`` and ``CORE_STATUS``, owed fills, refusals with results 4, 5 and 6 in the specified order, ``OWED_CLEAR`` and eviction of the oldest owed claim
    * - ``drain``, ``drain_abort``, ``reset_abort``
@@ -133,7 +135,7 @@ The tests run in the following sets.
      - in ``make ci``
    * - ``top-test``
      - small
-     - every test above but ``throughput16``, ``ring_space`` and those of the two abort sets, in two runs of 13 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - every test above but ``throughput16``, ``ring_space`` and those of the two abort sets, in two runs of 14 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
      - yes
    * - ``top-large-test``
      - large

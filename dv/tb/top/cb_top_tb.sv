@@ -276,7 +276,16 @@ module cb_top_tb #(
   int unsigned errors = 0;
   string test_name = "";
 
+  // The scoreboard self-test counts the failures it provokes instead of reporting them
+  bit capture_failures = 0;
+  int unsigned captured = 0;
+
   function automatic void fail(string message);
+    if (capture_failures) begin
+      captured++;
+      $display("[%0d] %s: provoked: %s", cycle, test_name, message);
+      return;
+    end
     errors++;
     $error("[%0d] %s: %s", cycle, test_name, message);
   endfunction

@@ -135,6 +135,117 @@
     reg_check(RegErrDetail, 32'h0);
   endtask
 
+  // Model job and its expected records, without a doorbell
+  function automatic int scoreboard_job(int fill, bit may_end);
+    int job = tb_job_post(fill);
+    int generation = tb_tbl_generation();
+    for (int p = 0; p < tb_job_pairs(job); p++)
+      expected.push_back('{job: job, pair: p, tag: tb_job_tag(job), gen_low: generation,
+                           gen_exact: 1, may_end: may_end});
+    return job;
+  endfunction
+
+  // Model record, with a cycle count for decoded pairs because the model gives none
+  function automatic logic [255:0] model_record(int job, int pair);
+    logic [255:0] want;
+    int status = tb_expect(job, pair, tb_tbl_generation(), want);
+    if (status <= int'(StatusEarlyTerm)) want[107:96] = 12'd300;
+    return want;
+  endfunction
+
+  function automatic logic [255:0] aborted_record(int job, int pair, int cycles);
+    logic [255:0] record = model_record(job, pair);
+    record[35:32] = 4'(StatusAborted);
+    record[43:40] = '0;
+    record[47:44] = 4'hF;
+    record[63:48] = '0;
+    record[79:64] = '0;
+    record[107:96] = 12'(cycles);
+    record[255:116] = '0;
+    return record;
+  endfunction
+
+  function automatic logic [255:0] skipped_record(int job, int pair);
+    logic [255:0] record = aborted_record(job, pair, 0);
+    record[35:32] = 4'(StatusSkipped);
+    record[95:80] = '0;
+    record[115:108] = '0;
+    return record;
+  endfunction
+
+  // Feed one record and check whether the scoreboard objects
+  function automatic void provoke(string what, logic [255:0] record, bit objection);
+    int unsigned before_count = captured;
+    capture_failures = 1;
+    check_record(record, 0);
+    capture_failures = 0;
+    if ((captured != before_count) != objection)
+      fail($sformatf("scoreboard %s %s", objection ? "accepted" : "rejected", what));
+    else note($sformatf("scoreboard %s %s", objection ? "rejects" : "accepts", what));
+  endfunction
+
+  // Aborted and skipped record checks on crafted records, with no traffic through the block
+  task automatic test_scoreboard();
+    int fill;
+    int job;
+    logic [255:0] record;
+    job_desc desc;
+    start_block(0, AbortRingBase, 9);
+    host_enable = 0;
+    fill = decode_fill(4);
+    desc = decode_job(131, 4, 4);
+    desc.cand.push_back(cand_word(0, 3, 4'b0001));
+    stage(desc);
+
+    note("records that a job with an abort may write");
+    job = scoreboard_job(fill, 1);
+    provoke("a record equal to the model's", model_record(job, 0), 0);
+    provoke("an aborted record", aborted_record(job, 1, 200), 0);
+    provoke("an aborted record whose decode had not started", aborted_record(job, 2, 0), 0);
+    provoke("a skipped record", skipped_record(job, 3), 0);
+    provoke("a skipped invalid pair", skipped_record(job, 4), 0);
+
+    note("records that break the rules");
+    job = scoreboard_job(fill, 1);
+    provoke("a skipped record", skipped_record(job, 0), 0);
+    provoke("an aborted record after a skipped one", aborted_record(job, 1, 10), 1);
+    provoke("a model record after a skipped one", model_record(job, 2), 1);
+    void'(expected.pop_front());
+    void'(expected.pop_front());
+    job = scoreboard_job(fill, 1);
+    record = aborted_record(job, 0, 10);
+    record[79:64] = 16'd7;
+    provoke("an aborted record with a metric", record, 1);
+    record = aborted_record(job, 1, DecodeBudget + 1);
+    provoke("an aborted record over the decode budget", record, 1);
+    record = aborted_record(job, 2, 10);
+    record[115:108] = '0;
+    provoke("an aborted record without A'", record, 1);
+    void'(expected.pop_front());
+    provoke("an aborted record of an invalid pair", aborted_record(job, 4, 10), 1);
+    job = scoreboard_job(fill, 1);
+    record = skipped_record(job, 0);
+    record[107:96] = 12'd5;
+    provoke("a skipped record with a cycle count", record, 1);
+    record = skipped_record(job, 1);
+    record[95:80] = 16'(tb_tbl_generation());
+    provoke("a skipped record with a generation", record, 1);
+    record = skipped_record(job, 2);
+    record[23:16] = 8'd7;
+    provoke("a skipped record of the wrong pair", record, 1);
+    expected.delete();
+
+    note("records of a job without deadline or abort");
+    job = scoreboard_job(fill, 0);
+    provoke("an aborted record", aborted_record(job, 0, 10), 1);
+    provoke("a skipped record", skipped_record(job, 1), 1);
+    provoke("a record equal to the model's", model_record(job, 2), 0);
+    expected.delete();
+    skipped_job = -1;
+    ended_records = 0;
+    tb_staging_clear();
+  endtask
+
   // A queued job aborted with its fill in a slot, and two jobs of one fill tag
   task automatic test_abort_queued();
     int fill_long;

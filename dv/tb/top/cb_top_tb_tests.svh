@@ -1262,6 +1262,7 @@
       "throughput": throughput(4, "level 4");
       "throughput16": throughput(16, "level 16");
       "regs_abort": test_regs_abort();
+      "scoreboard": test_scoreboard();
       "abort_queued": test_abort_queued();
       "abort_active": test_abort_active();
       "abort_backpressure": test_abort_backpressure();

@@ -13,7 +13,7 @@ top_params = $(addprefix -G ,$(PARAMS_$(1)))
 top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $(call top_params,$(1)))
 
 # CI sets, the small one split in two runs that make -j2 can overlap
-TOP_TESTS_A := regs,unaligned,meet,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort
+TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort
 TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3
 TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space
 TOP_TESTS_LONG := throughput16,random
