@@ -663,6 +663,67 @@
     wait_records(100000);
   endtask
 
+  // Two register writes, the second presented gap cycles after the first is accepted, with
+  // bready held high so that neither waits for a response
+  task automatic write_pair(input logic [15:0] first_addr, input logic [31:0] first_data,
+                            input logic [15:0] second_addr, input logic [31:0] second_data,
+                            input int unsigned gap, output longint unsigned first_cycle,
+                            output longint unsigned second_cycle, output int first_resp,
+                            output int second_resp);
+    int responses = 0;
+    int resp[2];
+    longint unsigned taken[2];
+    while (write_lock) @(posedge clk);
+    write_lock = 1;
+    @(negedge clk);
+    s_axil_bready = 1'b1;
+    fork
+      begin
+        while (responses < 2) begin
+          @(posedge clk);
+          if (s_axil_bvalid && s_axil_bready) begin
+            resp[responses] = int'(s_axil_bresp);
+            responses++;
+          end
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        bit aw_done = 0;
+        bit w_done = 0;
+        longint unsigned aw_taken = 0;
+        longint unsigned w_taken = 0;
+        if (i == 1) repeat (gap) @(negedge clk);
+        s_axil_awvalid = 1'b1;
+        s_axil_awaddr = i == 0 ? first_addr : second_addr;
+        s_axil_wvalid = 1'b1;
+        s_axil_wdata = i == 0 ? first_data : second_data;
+        s_axil_wstrb = 4'hF;
+        while (!(aw_done && w_done)) begin
+          @(posedge clk);
+          if (s_axil_awvalid && s_axil_awready) begin
+            aw_done = 1;
+            aw_taken = cycle;
+          end
+          if (s_axil_wvalid && s_axil_wready) begin
+            w_done = 1;
+            w_taken = cycle;
+          end
+          @(negedge clk);
+          if (aw_done) s_axil_awvalid = 1'b0;
+          if (w_done) s_axil_wvalid = 1'b0;
+        end
+        taken[i] = aw_taken > w_taken ? aw_taken : w_taken;
+      end
+    join
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    write_lock = 0;
+    first_cycle = taken[0];
+    second_cycle = taken[1];
+    first_resp = resp[0];
+    second_resp = resp[1];
+  endtask
+
   // Aborts swept across the doorbell and across the fill's tlast, on idle cores
   task automatic test_abort_sweep();
     int fill;
@@ -678,24 +739,32 @@
     stream_gap = 0;
     fill = decode_fill(8);
 
+    // An abort accepted ahead of the doorbell names no live job, so its job must not change
     note("abort written -4 to +4 cycles around the doorbell");
     for (int offset = -4; offset <= 4; offset++) begin
       longint unsigned doorbell_cycle;
+      int doorbell_resp;
+      int abort_resp;
+      int generation;
       desc = decode_job(91, 8, NUM_CORES);
       stage(desc);
       send_fill(fill, 91, SLOT_UNITS);
-      if (offset < 0) begin
-        reg_write(RegAbort, 32'(desc.tag));
-        accepted = aw_cycle > w_cycle ? aw_cycle : w_cycle;
-        idle_cycles(-offset - 1);
-        post(fill, job);
-        doorbell_cycle = aw_cycle > w_cycle ? aw_cycle : w_cycle;
-      end else begin
-        post(fill, job);
-        doorbell_cycle = aw_cycle > w_cycle ? aw_cycle : w_cycle;
-        idle_cycles(offset);
-        abort_job(job, desc.tag, accepted);
-      end
+      pairs = tb_staging_pairs();
+      generation = tb_tbl_generation();
+      job = tb_job_post(fill);
+      for (int p = 0; p < pairs; p++)
+        expected.push_back('{job: job, pair: p, tag: desc.tag, gen_low: generation, gen_exact: 1,
+                             may_end: offset >= 0});
+      if (offset < 0)
+        write_pair(RegAbort, 32'(desc.tag), RegDoorbell, 32'h1, -offset - 1, accepted,
+                   doorbell_cycle, abort_resp, doorbell_resp);
+      else
+        write_pair(RegDoorbell, 32'h1, RegAbort, 32'(desc.tag), offset, doorbell_cycle, accepted,
+                   doorbell_resp, abort_resp);
+      if (doorbell_resp != Okay || abort_resp != Okay)
+        fail($sformatf("doorbell response %0d, abort response %0d", doorbell_resp, abort_resp));
+      jobs_accepted++;
+      records_posted += pairs;
       wait_records(100000);
       note($sformatf("abort accepted %0d cycles from the doorbell",
                      longint'(accepted) - longint'(doorbell_cycle)));
