@@ -86,7 +86,7 @@ Each sequence also has a class phase. It decodes 21 pairs of all nine code class
 Top-level testbench
 -------------------
 
-``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Its parameters ``NUM_CORES``, ``SLOT_UNITS`` and ``ROB_ENTRIES`` select the build, and each target passes those of the small or the large build from the build list of the Makefile. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator.
+``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Its parameters ``NUM_CORES``, ``SLOT_UNITS`` and ``ROB_ENTRIES`` select the build, and each target passes those of the small or the large build from the build list of the Makefile. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A register read or a record beat with an unknown bit fails. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator.
 
 .. list-table::
    :header-rows: 1
