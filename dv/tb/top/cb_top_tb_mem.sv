@@ -44,6 +44,7 @@ module cb_top_tb_mem (
   int unsigned r_delay_max = 0;
   int unsigned r_stall = 0;
   int unsigned r_error = 0;
+  bit b_hold = 0;
 
   // Ring window and image windows that the block may touch
   logic [39:0] ring_base = '0;
@@ -188,6 +189,7 @@ module cb_top_tb_mem (
           fail("write data without an address");
         end else begin
           if (wstrb != '1) fail($sformatf("write strobes %h, expected all ones", wstrb));
+          if ($isunknown({wdata, wlast})) fail($sformatf("write data with unknown bits: %h", wdata));
           if (wlast != (w_beat == aw_queue[0].beats - 1))
             fail($sformatf("wlast %0d on beat %0d of %0d", wlast, w_beat, aw_queue[0].beats));
           tb_mem_write(longint'(aw_queue[0].addr) + 16 * w_beat, wdata);
@@ -204,7 +206,7 @@ module cb_top_tb_mem (
       wready <= (aw_queue.size() != 0) && !chance(w_stall);
 
       // Response after a random delay
-      if ((!bvalid || bready) && b_pending != 0) begin
+      if ((!bvalid || bready) && b_pending != 0 && !b_hold) begin
         if (b_wait == 0) b_wait = (b_delay_max == 0) ? 1 : 1 + $urandom % b_delay_max;
         b_wait--;
         if (b_wait == 0) begin
