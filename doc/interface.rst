@@ -391,7 +391,7 @@ The records of an expired job are therefore checkable as follows. Each record is
 A slot bound to an expired job is emptied once every gather of its dispatched pairs has stopped. A job that had not bound a fill when it expired stops waiting for one, and its fill is then owed. Its skipped records are produced when it reaches the head of the queue, and it counts as queued until then:
 
 * Fills are matched to jobs in order. The fills with fill tag F that no job has bound, in arrival order, belong to the claims on F in order, where the claims are the queued jobs that name F and have not bound a fill, together with the expired jobs that had not, in doorbell order.
-* A fill whose claim is an expired job is dropped without an error. If it is complete in a slot when the job expires, the slot is emptied. If it is arriving, or arrives later, it is taken up to ``tlast`` and dropped, and it never occupies a slot that another fill could use.
+* A fill whose claim is an expired job is dropped without an error. If it is complete in a slot when the job expires, the slot is emptied. If it is arriving, or arrives later, it is taken up to ``tlast`` and dropped. Its first beat waits for a free slot like that of any other fill, but the fill is never stored, so the slot stays free.
 * An expired claim whose fill has not arrived is kept on the owed-fill list, which holds four claims. A doorbell that names a fill tag on the list is refused. ``STATUS`` bit 11 is set while the list is not empty. A write of ``OWED_CLEAR`` empties the list, and the fills that its claims would have dropped are then handled as if the expired jobs had never been posted. An expiry that would need a fifth claim evicts the oldest one.
 
 Core drain
