@@ -527,6 +527,18 @@ def locate(source, line, old):
     return min(matches, key=lambda number: abs(number - line))
 
 
+def added_lines(path, since, revision):
+    """Line numbers of path that are new or changed since the given revision"""
+    command = ["git", "diff", "-U0", since] + ([revision] if revision else []) + ["--", path]
+    diff = subprocess.run(command, cwd=REPO, check=True, capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def command_draw(args):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
@@ -540,12 +552,18 @@ def command_draw(args):
 
     # Collect candidate lines from the committed RTL
     revision = None if args.worktree else "HEAD"
+    paths = set(args.paths.split()) if args.paths else None
     candidates = {}
     for folder in UNIT_DIRS:
         for path in sorted((REPO / folder).glob("*.sv")):
             relative = str(path.relative_to(REPO))
+            if paths is not None and relative not in paths:
+                continue
             source = git_text(relative, revision)
+            fresh = added_lines(relative, args.since, revision) if args.since else None
             for number, text, in_items in logic_lines(source):
+                if fresh is not None and number not in fresh:
+                    continue
                 result = candidate(text, in_items)
                 if result is None or (relative, text) in taken:
                     continue
@@ -799,6 +817,8 @@ def main():
     draw.add_argument("--datapath", type=int, default=15)
     draw.add_argument("--worktree", action="store_true",
                       help="draw from the work tree instead of the last commit")
+    draw.add_argument("--paths", help="draw only from these RTL files (space separated)")
+    draw.add_argument("--since", help="draw only lines new or changed since this revision")
 
     run = commands.add_parser("run", help="apply each row to a copy and run its test")
     run.add_argument("--units", help="run only rows of these units (space separated)")
