@@ -6,11 +6,12 @@ SHELL := /bin/bash
 
 include tools/tools.mk
 
-# Point the simulator's file lists at a copy of the RTL (RTL_ROOT=build/mut/m01/rtl)
+# Point the simulator's file lists at a copy of the RTL (RTL_ROOT=build/mut/m01/rtl),
+# leaving defines as they are
 RTL_ROOT ?= rtl
 ifneq ($(RTL_ROOT),rtl)
 rtl_lists = $(abspath $(RTL_ROOT))/../lists
-rtl_list_sed = -e 's/^(-F |[+]incdir[+])?[.][.]\/[.][.]\/[.][.]\/rtl(\/|$$)/\1$(subst /,\/,$(abspath $(RTL_ROOT)))\2/' \
+rtl_list_sed = -e '/^[+]define[+]/b' -e 's/^(-F |[+]incdir[+])?[.][.]\/[.][.]\/[.][.]\/rtl(\/|$$)/\1$(subst /,\/,$(abspath $(RTL_ROOT)))\2/' \
   -e '/^(-F |[+]incdir[+])?\//!s/^(-F |[+]incdir[+])?([^ ].*)$$/\1$(subst /,\/,$(abspath $(dir $(1))))\/\2/'
 rtl_list = $(shell mkdir -p $(rtl_lists) && sed -E $(call rtl_list_sed,$(1)) $(1) > $(rtl_lists)/$(notdir $(1)) && echo $(rtl_lists)/$(notdir $(1)))
 $(eval tools_sim_run = $(value sim_run))
