@@ -10,6 +10,7 @@ module cb_llr_in_tb #(
   localparam int unsigned Fills = 160;
   localparam int unsigned WaitLimit = 150;
   localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned ReadyWaitCycles = 100000;
 
   logic clk;
   logic rst_n;
@@ -625,13 +626,22 @@ module cb_llr_in_tb #(
   // last is set.
   task automatic send_beats(input logic [FillTagW-1:0] tag, input int unsigned beats,
                             input bit last);
+    int unsigned waited;
     for (int unsigned beat = 0; beat < beats; beat++) begin
       tvalid = 1'b1;
       tdata  = random_beat();
       tuser  = tag;
       tlast  = last && (beat + 1 == beats);
       @(posedge clk);
-      while (!tready) @(posedge clk);
+      waited = 0;
+      while (!tready) begin
+        if (waited == ReadyWaitCycles) begin
+          $fatal(1, "cb_llr_in_tb: FAIL, tready low for %0d cycles in fill %h, %0d errors before",
+                 ReadyWaitCycles, tag, errors);
+        end
+        waited++;
+        @(posedge clk);
+      end
       @(negedge clk);
     end
     tvalid = 1'b0;
