@@ -447,6 +447,7 @@ module cb_core_tb;
   int offers_while_gated = 0;
   int toggles_at_gate = 0;
   int drain_resets = 0;
+  int waking_cycles = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -524,6 +525,14 @@ module cb_core_tb;
       if (core_state inside {2'd2, 2'd3} && pair_valid) offers_while_gated++;
       if (core_state == 2'd2 && last_state == 2'd1) gatings++;
       if (core_state == 2'd0 && last_state == 2'd3) wakes++;
+
+      // The gated clock must acknowledge the wake-up, which takes at least two cycles
+      if (core_state == 2'd0 && last_state == 2'd3 && waking_cycles < 2) begin
+        $error("core online after %0d cycles of waking, the gated clock has not acknowledged",
+               waking_cycles);
+        failures++;
+      end
+      waking_cycles = (core_state == 2'd3) ? waking_cycles + 1 : 0;
       if (core_state == 2'd0 && last_state == 2'd1) back_online++;
       if (core_state == 2'd3 && !online) cleared_while_waking++;
       if (core_state != last_state && (last_state == 2'd2 || core_state == 2'd2)) begin
