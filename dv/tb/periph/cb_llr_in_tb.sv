@@ -899,6 +899,7 @@ module cb_llr_in_tb #(
     int unsigned orphans_before;
     int unsigned bound_slot_age[2];
     int unsigned start;
+    int unsigned stream_start;
     logic [FillTagW-1:0] tags[3] = '{8'hD0, 8'hD1, 8'hD2};
 
     idle_inputs();
@@ -1013,7 +1014,12 @@ module cb_llr_in_tb #(
           end
         join_none
         // Claims and binds may meet the fill while it streams
+        stream_start = cycle;
         while (tvalid || fill_active) begin
+          if (cycle - stream_start > ReadyWaitCycles) begin
+            $fatal(1, "cb_llr_in_tb: FAIL, fill %h still active after %0d cycles, %0d errors before",
+                   job.tag, ReadyWaitCycles, errors);
+          end
           if (queue_jobs.size() != 0 && $urandom_range(7) == 0) begin
             int unsigned pick;
             pick = $urandom_range(queue_jobs.size() - 1);
