@@ -898,8 +898,8 @@ module cb_llr_in_tb #(
     int unsigned expired_count;
     int unsigned orphans_before;
     int unsigned bound_slot_age[2];
-    int unsigned start;
-    int unsigned stream_start;
+    int unsigned stream_cycles;
+    int unsigned steps;
     logic [FillTagW-1:0] tags[3] = '{8'hD0, 8'hD1, 8'hD2};
 
     idle_inputs();
@@ -912,9 +912,11 @@ module cb_llr_in_tb #(
     expired_count = 0;
     bound_slot_age[0] = 0;
     bound_slot_age[1] = 0;
-    start = cycle;
+    steps = 0;
 
-    while ((sent < jobs || queue_jobs.size() != 0) && cycle - start < 200000) begin
+    // The run() cycle counter does not advance here, so count the loop steps instead
+    while ((sent < jobs || queue_jobs.size() != 0) && steps < 200000) begin
+      steps++;
       // Post a job whose tag is not owed
       if (posted < jobs && queue_jobs.size() < QueueDepth && $urandom_range(3) == 0) begin
         rjob_t job;
@@ -1014,9 +1016,9 @@ module cb_llr_in_tb #(
           end
         join_none
         // Claims and binds may meet the fill while it streams
-        stream_start = cycle;
+        stream_cycles = 0;
         while (tvalid || fill_active) begin
-          if (cycle - stream_start > ReadyWaitCycles) begin
+          if (++stream_cycles > ReadyWaitCycles) begin
             $fatal(1, "cb_llr_in_tb: FAIL, fill %h still active after %0d cycles, %0d errors before",
                    job.tag, ReadyWaitCycles, errors);
           end
