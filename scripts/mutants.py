@@ -752,10 +752,13 @@ def command_prove(args):
 
     # Compare the mutated module with the original, partition by partition
     module = Path(row["file"]).stem
+    # The RAM wrappers instantiate the macros, whose models are not in the file list
+    macro_models = " ".join(str(path) for path in sorted((gold / "macro_models").glob("*.sv")))
     sections = []
     for name, root in (("gold", gold), ("gate", gate)):
         sections.append(f"[{name}]\n"
-                        f"read_slang -D SYNTHESIS --unroll-limit=1000000 --top {module} -F {root}/cb.f\n"
+                        f"read_slang -D SYNTHESIS --unroll-limit=1000000 --top {module} -F {root}/cb.f "
+                        f"{macro_models}\n"
                         f"prep -top {module}\nmemory_map\n")
     sections.append(f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n")
     config = folder / f"{row['id']}.eqy"
