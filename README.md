@@ -74,7 +74,7 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds | 90% | 97.4% of lines, 97.2% of branches | `make coverage` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 26 killed (m15 in a run of its own row), 2 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py run --ids m15` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 34 killed (m15 and m32 to m40 in runs of their own rows), 2 proved equivalent, 2 waived, 2 survivors listed below | `make mutants`, `scripts/mutants.py run --ids ID` |
 | small build after synthesis, slow corner, 2,604 ps | no negative slack | +15 ps on the synthesis tool's layout estimate, -179 ps in its plain report | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps | no negative slack | +4 ps on the layout estimate, -360 ps in the plain report, measured before the last path-unit timing change | `make synth TOP=cb_top SYNTH_BUILD=large` |
 
@@ -90,6 +90,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 
 | issue | reason |
 | --- | --- |
+| Mutants m37 and m41 survive. Each changes a reset value (`wake_ack_q` of the core slice, `pair_expired_q` of the scheduler) that is overwritten before any logic reads it, but neither is proved equivalent. | eqy did not finish on the scheduler in 8 minutes and was not tried on the core slice, and no waiver is left |
 | The early-termination target is missed: 81% in simulation and 68% to 83% in the model against 40%. Per-set thresholds on the best path metric do not separate noise from signal at the codes' operating SNR. | the statistic needs an architecture change and a new review |
 | The accuracy targets are missed after two table designs: 4-bit gaps 0.35, 0.19, 0.30, 0.17, 0.44 and 0.31 dB and 3-bit gaps 1.11, 0.58, 1.56, 0.83, 1.56 and 1.66 dB for levels 2, 2, 4, 4, 8 and 8 at A = 12, 140, 12, 140, 12 and 140. | table design |
 | The false-alarm target is not measured: 30,000 noise-only decodes per code (`make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`) gave 0 alarms for the floating-point decoder and at most 1 for the bit-exact model, so the ratio is undefined at any affordable count. | statistics |
