@@ -1045,7 +1045,7 @@
     reg_write(RegStaging + 16'h000, 32'h0);
     reg_write(RegDoorbell, 32'h1, SlvErr);
     reg_check(RegIrqStatus, 32'h4, 32'hFF);
-    reg_check(RegErrDetail, 32'h100, 32'h1FF);
+    reg_check(RegErrDetail, 32'h40, 32'h7FF);
     reg_write(RegIrqEnable, 32'h4);
     idle_cycles(3);
     if (!irq_o) fail("irq_o low with DOORBELL_REFUSED enabled and set");
@@ -1055,8 +1055,8 @@
     reg_check(RegIrqStatus, 32'h0, 32'hFF);
     idle_cycles(3);
     if (irq_o) fail("irq_o high after clearing");
-    reg_write(RegErrDetail, 32'h100);
-    reg_check(RegErrDetail, 32'h0, 32'h1FF);
+    reg_write(RegErrDetail, 32'h40);
+    reg_check(RegErrDetail, 32'h0, 32'h7FF);
     reg_write(RegRingThresh, 32'h0);
     reg_write(RegRingRd, 32'hFFF0);
     reg_write(RegRingThresh, 32'h8);
