@@ -26,7 +26,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - 4. At N = 512, K = 164, L = 8 the first checkable CRC bit comes past half of the decode, so noise-only decodes that stop on CRC failure alone use about 85% of the cycles, against the 40% target.
      - high
      - Path-metric checkpoints at N/4, N/2 and 3N/4 with per-set thresholds in the table image, with the CRC test kept as the later stage.
-     - The checkpoints are built and tested against the model (``core-test``, ``core-saved``, ``test-cb-dec``). The thresholds are not yet calibrated, so the 40% target is not yet measured with them. The known-issues list in the README carries this.
+     - ``sweep-noise`` and ``sweep-study`` measure the share with calibrated thresholds, and ``core-test`` on the RTL. The target is still missed (see the README's known-issues list).
    * - 5. A core decodes a pair with a 4-bit set while its front end prepares the next pair with a 3-bit set, and the next pair decodes with the wrong metric table and clamping.
      - medium
      - Each half of the core-local table copy also holds the metric table, mode and termination thresholds, and swaps with the channel memory and the plan.
@@ -50,4 +50,76 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - 10. Four cores gathering level-16 candidates share one buffer port and one table port, so the last front end takes about 720 cycles against an 810-cycle decode.
      - medium
      - The table copy is skipped when the idle half already holds the same bank and load serial.
-     - top-level ``throughput`` on the small build. The four-core contention case needs the large build, whose top-level test is not yet written.
+     - top-level ``throughput`` on the small build and ``make top-large-throughput`` on the large build.
+
+Second revision
+---------------
+
+The plan was revised for tables chosen by depth, thresholds by code class, abort and drain, and reviewed again in the same way by one reviewer who had only the requirements and the revised plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 11. Small build, a level-8 candidate with K = 164, 64 and 84 on one set. The third pair lands in a half of the table copy that holds the first pair's class, skips the copy because bank and load serial match, and decodes with the wrong class's thresholds.
+     - high
+     - Each half of the table copy holds the thresholds of every code class, and the decoder selects them by the class of its own pair.
+     - the class phase of ``core-test`` (21 pairs of all nine classes on one set, 19 skipped copies)
+   * - 12. Job A (tag 3) has pairs in the cores and job B (tag 3) is queued, so an abort of tag 3 also skips B. An abort in the cycle of the last dispatch finds the pair in neither the queue nor the reorder buffer.
+     - high
+     - A doorbell naming a live tag is refused. The abort sets the expiry of the job's queue entry and of its reorder entries to the current cycle, with a bypass to a pair dispatched in that cycle.
+     - top-level ``tag_reuse`` and ``abort_sweep``, the abort sweep of ``test-cb-sched-small`` and ``test-cb-sched-large``, ``formal-rob-prove``
+   * - 13. Job A (fill tag 6) is aborted before its fill arrives. Fill 6 then becomes an orphan with an input error, or a new job with fill tag 6 decodes A's LLRs.
+     - high
+     - Fills are matched to claims in doorbell order. An expired job's claim stays on an owed-fill list, its fill is dropped without an error, a doorbell naming an owed tag is refused, and ``OWED_CLEAR`` empties the list.
+     - top-level ``owed``, the owed cases and the random claim run of ``test-cb-llr-in-small`` and ``test-cb-llr-in-large``
+   * - 14. Core 1 is offline and the host sets its online bit. Dispatch sees the frozen ready flop and hands over a pair before the gated clock runs, so the pair is lost. Gating in the cycle of a result hand-over freezes the valid high.
+     - high
+     - Online, draining, offline and waking states. The gate closes only when the core holds no pair and every output handshake is low, outputs are masked while the gate is closed, and pairs are taken only after an acknowledgement from a flop on the core's own clock.
+     - ``core-slice`` (the online bit toggled in every cycle around gating), top-level ``drain`` and ``drain_abort``
+   * - 15. Two mirrored merges of equal cost compute one unit in the last place apart on two CPUs, and a clean checkout generates different images.
+     - medium
+     - Every decision of the table generator is taken in integer arithmetic with a fixed order and ties broken by index, the few floating-point inputs are rounded once to a grid with a checked margin, and NumPy is pinned.
+     - ``tables-check``, and five generator runs with different thread counts and CPU feature settings that gave identical bytes (tables README)
+
+Cases of a further review
+-------------------------
+
+A separate review read the plan and the requirements and reported six cases. Each was turned into a test or run on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - outcome
+     - covered by
+   * - 1. Large build, ring of 16 and threshold 12. Nine records are unread, eight more are ready, and a burst of eight does not fit. Unread stays below the threshold and the job hangs.
+     - high
+     - The record writer shortens a burst to the free ring entries, so a ready record is never held back while one entry is free.
+     - ``test-cb-out`` (ring-space phase), top-level ``ring_space`` on the large build
+   * - 2. A level-2 code at N = 256 and a level-8 code at N = 512 share a set, and one threshold per checkpoint cannot serve both.
+     - high
+     - Thresholds by code class (N and a K range), calibrated per class.
+     - ``sweep-calibrate``, ``sweep-noise``, the class phase of ``core-test``
+   * - 3. The queue is full, staging writes get SLVERR, a job's last pair is dispatched, and the doorbell accepts a job that carries the previous job's header.
+     - high
+     - A staging write that got SLVERR since the previous doorbell makes the next doorbell refused (result 6).
+     - ``test-cb-csr-small``, ``test-cb-csr-large``, top-level ``refusal_order``
+   * - 4. Stage tables chosen by node size read raw channel indices at N = 256 and second-level indices at N = 512, and one metric table ignores depth.
+     - medium
+     - f, g and metric tables by depth from the channel.
+     - ``test-cb-pe``, ``test-cb-dec``, ``core-test``, ``tables-check``
+   * - 5. Four level-8 pairs on four idle cores free their queue entry at once, the deadline held there is lost, and the decodes run to their end.
+     - high
+     - The expiry travels into every reorder entry, which lives until the record leaves.
+     - top-level ``deadline_reuse`` on the large build, ``test-cb-sched-large``, ``formal-rob-prove``
+   * - 6. The host sets STOP while a fill is paused after 70 beats, IDLE is reported, and a reset splits the fill so that later CCEs are decoded from wrong LLRs.
+     - high
+     - IDLE also requires that no fill is open, including one whose source pauses.
+     - top-level ``stop_fill``
