@@ -1030,6 +1030,7 @@
     reg_check(RegRingThresh, 32'h0010);
     reg_write(RegCtrl, 32'h1, SlvErr, 4'b0001);
     reg_check(RegCtrl, 32'h0);
+    reg_write(RegStaging, 32'h1, SlvErr, 4'b1110);
     reg_read(16'h001C, data, SlvErr);
     if (data != 0) fail($sformatf("unlisted read returned %h", data));
     reg_read(16'h0200, data, SlvErr);
@@ -1044,8 +1045,9 @@
     note("W1C and the ring-threshold level");
     reg_write(RegStaging + 16'h000, 32'h0);
     reg_write(RegDoorbell, 32'h1, SlvErr);
+    reg_check(RegJobStatus, 32'h6, 32'h7);
     reg_check(RegIrqStatus, 32'h4, 32'hFF);
-    reg_check(RegErrDetail, 32'h100, 32'h1FF);
+    reg_check(RegErrDetail, 32'h100, 32'h7FF);
     reg_write(RegIrqEnable, 32'h4);
     idle_cycles(3);
     if (!irq_o) fail("irq_o low with DOORBELL_REFUSED enabled and set");
@@ -1056,7 +1058,7 @@
     idle_cycles(3);
     if (irq_o) fail("irq_o high after clearing");
     reg_write(RegErrDetail, 32'h100);
-    reg_check(RegErrDetail, 32'h0, 32'h1FF);
+    reg_check(RegErrDetail, 32'h0, 32'h7FF);
     reg_write(RegRingThresh, 32'h0);
     reg_write(RegRingRd, 32'hFFF0);
     reg_write(RegRingThresh, 32'h8);
@@ -1067,9 +1069,6 @@
     reg_check(RegIrqStatus, 32'h0, 32'h2);
     reg_write(RegRingThresh, 32'h0);
     reg_write(RegIrqEnable, 32'h0);
-
-    // Leave a rejected staging write last, because the next doorbell would report it
-    reg_write(RegStaging, 32'h1, SlvErr, 4'b1110);
   endtask
 
   // A read and a write of one register close together: the order of acceptance decides
