@@ -1,3 +1,3 @@
-+define+CB_TB_SLICE
++incdir+.
 -F ../../../rtl/cb_sim.f
-cb_core_tb.sv
+cb_core_slice_tb.sv

@@ -15,6 +15,7 @@ module cb_core_tb;
   typedef enum int {
     KILL_NONE,
     KILL_DELAY,
+    KILL_IN_DECODE,
     KILL_AT_DONE,
     KILL_AT_OFFER
   } kill_mode_e;
@@ -389,6 +390,8 @@ module cb_core_tb;
         end
         if (kill_mask[r] || !kill_mode.exists(number)) continue;
         if ((kill_mode[number] == KILL_DELAY && cycle >= kill_due[number]) ||
+            (kill_mode[number] == KILL_IN_DECODE && start_cycle.exists(number) &&
+             cycle >= start_cycle[number] + kill_due[number]) ||
             (kill_mode[number] == KILL_AT_DONE && `CORE.path_done && `CORE.dec_q.rob_idx == 4'(r)) ||
             (kill_mode[number] == KILL_AT_OFFER && result_valid && result_rob_idx == 4'(r))) begin
           kill_mask[r] = 1'b1;
@@ -550,13 +553,16 @@ module cb_core_tb;
     int choice;
     if ($urandom_range(99) >= kill_percent) return;
     choice = $urandom_range(99);
-    if (choice < 35) begin
+    if (choice < 25) begin
       kill_mode[number] = KILL_DELAY;
       kill_due[number] = cycle + $urandom_range(80);
-    end else if (choice < 70) begin
+    end else if (choice < 45) begin
       kill_mode[number] = KILL_DELAY;
       kill_due[number] = cycle + $urandom_range(1500);
-    end else if (choice < 85) begin
+    end else if (choice < 75) begin
+      kill_mode[number] = KILL_IN_DECODE;
+      kill_due[number] = $urandom_range(300);
+    end else if (choice < 88) begin
       kill_mode[number] = KILL_AT_DONE;
     end else begin
       kill_mode[number] = KILL_AT_OFFER;
@@ -723,8 +729,10 @@ module cb_core_tb;
 
   // Stop a hung core
   always @(posedge clk) begin
-    if (rst_n && inflight.size() != 0 && cycle - last_progress > StallLimit) begin
-      $fatal(1, "no result for %0d cycles with %0d pairs in the core", StallLimit, inflight.size());
+    if (rst_n && (inflight.size() != 0 || pending_gathers[0] != 0 || pending_gathers[1] != 0) &&
+        cycle - last_progress > StallLimit) begin
+      $fatal(1, "no result for %0d cycles with %0d pairs in the core and %0d gathers open",
+             StallLimit, inflight.size(), pending_gathers[0] + pending_gathers[1]);
     end
   end
 
