@@ -74,9 +74,9 @@ Core testbench
 
 ``dv/tb/core/cb_core_tb.sv`` runs one ``cb_core`` through a sequence of pairs written by ``gen_core_cases.py``. A sequence mixes clean, noisy, noise-only, all-zero, saturated and random candidates over every level, DCI sizes on both sides of every rate-matching switch, PBCH, all list sizes, forced sets, unmapped sets and banks with random tables that make every LUT entry and threshold matter. The testbench models the LLR slot and table store ports with a fixed read latency and random grants, and applies random backpressure on the result. It compares every result field but the cycle count with the model, checks that each released snapshot is the one dispatched with the pair, and counts gather completions per slot. At the end it prints the pairs per code class, the cycle statistics and the worst full decode at N = 512, K = 164, L = 8, which fails the run when it exceeds ``CORE_BUDGET`` (1,500). Sequences that once failed are kept in ``dv/tests/cases/core_*.txt`` and run by ``make core-saved``.
 
-With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of the pairs through ``kill_mask_i``. A killed pair gets its bit at a random cycle up to 80 or up to 1,500 cycles after dispatch, in the cycle in which its decode hands over the result (``path_done``), or in a cycle in which its result is offered. The bit stays high until the pair's result is taken, as the scheduler holds it, and stray bits come and go on reorder indices that the core does not hold. Results may then arrive out of order, so each one is matched to its pair by the reorder index. An aborted result must have status 5, RNTI index 0xF, RNTI value, metric, set and payload 0, the generation of the pair's snapshot, a cycle count of 0 if the pair never reached the decoder and no more than the cycles since its decode started otherwise, and it must be offered within 32 cycles of the kill. A killed pair may instead report its normal result, compared with the model, only if that result reached the result register at most two cycles after the kill. Every result must come with exactly one snapshot release in the same cycle, and each pair's gather must close exactly once before the next pair is taken. Every pair that is not killed is compared with the model as before. The run fails unless front-end aborts, decoder aborts and normal results of killed pairs all occur.
+With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of the pairs through ``kill_mask_i``. A killed pair gets its bit at a random cycle up to 80 or up to 1,500 cycles after dispatch, up to 300 cycles after its decode starts, in the cycle in which its decode hands over the result (``path_done``), or in a cycle in which its result is offered. The bit stays high until the pair's result is taken, as the scheduler holds it, and stray bits come and go on reorder indices that the core does not hold. Results may then arrive out of order, so each one is matched to its pair by the reorder index. An aborted result must have status 5, RNTI index 0xF, RNTI value, metric, set and payload 0, the generation of the pair's snapshot, a cycle count of 0 if the pair never reached the decoder and no more than the cycles since its decode started otherwise, and it must be offered within 32 cycles of the kill. A killed pair may instead report its normal result, compared with the model, only if that result reached the result register at most two cycles after the kill. Every result must come with exactly one snapshot release in the same cycle, and each pair's gather must close exactly once before the next pair is taken. Every pair that is not killed is compared with the model as before. The run fails unless front-end aborts, decoder aborts and normal results of killed pairs all occur.
 
-``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.f`` defines ``CB_TB_SLICE``). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
+``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.sv`` defines ``CB_TB_SLICE`` and includes the core testbench). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
 Top-level testbench
 -------------------
@@ -365,6 +365,10 @@ The figures below are from the make targets named, at seed 1. The targets are th
      - at most 4 cycles
      - 4
      - ``test-cb-dec``
+   * - kill bit of a pair held by a core to its aborted result on the core's result port
+     - at most 32 cycles
+     - 6
+     - ``core-kill``
    * - 64 full decodes on the small build at level 4, doorbell to last write response
      - at most 110,000 cycles
      - 36,892

@@ -65,6 +65,7 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | --- | --- | --- | --- |
 | full decode at N = 512, K = 164, L = 8, decoder cycles | at most 1,500 | 579 | `make core-test`, `make test-cb-dec` |
 | fork step, from the node indices to the next operation, worst over node classes | at most 4 cycles | 4 | `make test-cb-dec` |
+| kill bit of a pair held by a core to its aborted result on the core's result port | at most 32 cycles | 6 | `make core-kill` |
 | 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
 | 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,040 at level 4, 38,112 at level 16 | `make top-large-throughput` |
 | noise-only decodes of that code, mean share of a full decode | at most 40% | 81% in simulation (its images mostly disable the checkpoints), 68% to 83% in the model with calibrated thresholds | `make core-test`, `make sweep-noise` |
