@@ -221,9 +221,9 @@ Kill
 
    A killed decoder pair ends through ``abort_i`` of the sequencer, which leaves the walk the same way an early stop does (``StDone``, payload cleared, operations, forks and sorts dropped) but reports status aborted with metric 0. The result then takes the normal path, with set 0 and the cycle count reached so far.
 
-   A killed front-end pair stops its gather and table requests at once. ``cb_rrec`` counts the gather reads it was granted, drops their responses as they arrive and, if the gather was still open, signals ``gather_done_o`` once the last of them is back. ``cb_quant`` waits for its table reads and row reads in the same way and returns to ``StIdle`` without a done. The pair then retires into a second result register beside the first, which carries the aborted status, the reorder index and the generation, so that a long decode of the other pair never holds it back. Whichever register is offered first stays on the port until it is taken, and the release of the snapshot goes with it as usual. The channel and table-copy halves written by the killed pair are idle halves. The table-copy tag is valid only once all 56 rows have arrived, so a partial copy is fetched again by the next pair.
+   A killed front-end pair stops its gather and table requests at once. ``cb_rrec`` counts the gather reads it was granted, drops their responses as they arrive and, if the gather was still open, signals ``gather_done_o`` once the last of them is back. ``cb_quant`` waits for its table reads and row reads in the same way and returns to ``StIdle`` without a done. The pair then retires into a second result register beside the first, which carries the aborted status, the reorder index and the generation, so that a long decode of the other pair never holds it back. Whichever register is offered first stays on the port until it is taken, and the release of the snapshot goes with it as usual. The channel and table-copy halves written by the killed pair are idle halves. The table-copy tag is marked valid only when the last row of a copy arrives, so a partial copy is fetched again by the next pair.
 
-   ``cb_plan`` cannot stop a build, so a plan requested by a killed pair is finished and then dropped with ``drop_i`` (``StReady`` back to ``StFree`` without a swap). The front end takes the next pair as soon as the killed one retires, and its plan request waits until the drop. A request that the plan never took is withdrawn instead.
+   ``cb_plan`` does not stop a build once started, so a plan requested by a killed pair is finished and then dropped with ``drop_i`` (``StReady`` back to ``StFree`` without a swap). The front end takes the next pair as soon as the killed one retires, and its plan request waits until the drop. A request that the plan never took is withdrawn instead.
 
 Drain and clock gate
    ``cb_core_slice`` wraps ``cb_core`` with the drain state machine (``StOnline``, ``StDraining``, ``StOffline``, ``StWaking``, in the encoding of ``CORE_STATUS``) and a ``cb_clock_gate`` on ``clk_i``. The core runs on the gated clock. Pairs reach it only while the state is online, and ``pair_ready_o`` is low in every other state. A draining core closes its gate only in a cycle in which it holds no pair and its request, gather-done, result and release outputs are all low, because a gate closed during a hand-over would freeze the handshake with its valid high. While offline or waking, the outputs and the kill mask are masked. A wake-up opens the gate at once, and the core becomes online only when ``wake_ack_q``, a register on the gated clock that samples the waking state, has seen a clock edge. Waking therefore takes two cycles, and a bit cleared meanwhile is acted on after the core is back online.
