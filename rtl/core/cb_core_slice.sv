@@ -60,7 +60,7 @@ module cb_core_slice
   logic                outputs_on;
   logic                quiet;
 
-  // Core-side signals before masking
+  // Core signals before the masks
   logic                core_pair_valid;
   logic                core_pair_ready;
   logic                core_gather_req;
@@ -72,7 +72,7 @@ module cb_core_slice
   logic                core_busy;
   logic         [15:0] core_kill_mask;
 
-  // Drain state machine
+  // Step through the drain states
   always_comb begin
     state_d    = state_q;
     clock_en_d = clock_en_q;
