@@ -7,8 +7,7 @@ module cb_core
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
-    // kill requests by reorder index, none while left open
-    input  logic          [         15:0]                  kill_mask_i = '0,
+    input  logic          [         15:0]                  kill_mask_i,
     // pair input
     input  logic                                           pair_valid_i,
     output logic                                           pair_ready_o,
