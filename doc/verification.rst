@@ -549,8 +549,7 @@ The coverage, mutant and large-build throughput figures above were measured befo
 Not yet verified
 ----------------
 
-* Job abort and slot deadlines are not built, and nothing drives the core drain yet. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, and the aborted and skipped statuses never occur at the top level. For the same reason mutant m15 survives. The reorder buffer and table store proofs take aborts, skips and ended pairs at their ports, see Formal proofs.
-* The kill inside a core and the drain and clock gate of a core slice are tested only in the core testbench. Until ``cb_top`` instantiates ``cb_core_slice`` and drives its kill mask and online bit, the top-level tests run neither, and the kill mask of ``cb_core`` is left open there (it defaults to no kill). The gated clock has been simulated only with the behavioural model of ``cb_clock_gate``, and no synthesis, timing or equivalence run covers the gate cell.
+* The gated clock of a core has been simulated only with the behavioural model of ``cb_clock_gate``. Synthesis of ``cb_core_slice`` keeps the gate cell, but no layout, clock-tree timing, equivalence check or netlist simulation covers it.
 * The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.

@@ -51,6 +51,7 @@ There are two builds of `cb_top`: the large build with four decoder cores, 144-u
 - AXI4-Stream ingest of 7-beat CCE units into two ping-pong slots, with fill tags and orphan handling.
 - Job posting through a staging window and a doorbell, with range checks and a four-entry queue.
 - Job deadlines and host abort: pairs not yet dispatched are reported as skipped, pairs in a core are ended by a kill mask, a job tag stays live until its last write response, and the fills of expired jobs are dropped through an owed-fill list.
+- Core drain by a per-core online bit, with the core clock gated once the core is idle and restarted with an acknowledgement from the gated clock before it takes a pair.
 - Pair enumeration in candidate then size order, invalid and no-table pairs reported without decoding, one pair dispatched a cycle to any free core, a table snapshot taken at dispatch, results released in pair order from a reorder buffer.
 - Rate recovery for repetition, puncturing and shortening with sub-block deinterleaving, set choice from the candidate's mean magnitude, and a seven-threshold quantizer with a 3-bit mode.
 - Code construction in hardware (N, frozen set with pre-freezing, iIL pattern, node schedule with rate-0, rate-1, repetition and SPC nodes), from constant tables generated out of the installed py3gpp package.
