@@ -51,6 +51,7 @@ There are two builds of `cb_top`: the large build with four decoder cores, 144-u
 - AXI4-Stream ingest of 7-beat CCE units into two ping-pong slots, with fill tags and orphan handling.
 - Job posting through a staging window and a doorbell, with range checks and a four-entry queue.
 - Job deadlines and host abort: pairs not yet dispatched are reported as skipped, pairs in a core are ended by a kill mask, a job tag stays live until its last write response, and the fills of expired jobs are dropped through an owed-fill list.
+- Core drain by a per-core online bit, with the core clock gated once the core is idle and restarted with an acknowledgement from the gated clock before it takes a pair.
 - Pair enumeration in candidate then size order, invalid and no-table pairs reported without decoding, one pair dispatched a cycle to any free core, a table snapshot taken at dispatch, results released in pair order from a reorder buffer.
 - Rate recovery for repetition, puncturing and shortening with sub-block deinterleaving, set choice from the candidate's mean magnitude, and a seven-threshold quantizer with a 3-bit mode.
 - Code construction in hardware (N, frozen set with pre-freezing, iIL pattern, node schedule with rate-0, rate-1, repetition and SPC nodes), from constant tables generated out of the installed py3gpp package.
@@ -66,6 +67,7 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | --- | --- | --- | --- |
 | full decode at N = 512, K = 164, L = 8, decoder cycles | at most 1,500 | 579 | `make core-test`, `make test-cb-dec` |
 | fork step, from the node indices to the next operation, worst over node classes | at most 4 cycles | 4 | `make test-cb-dec` |
+| kill bit of a pair held by a core to its aborted result on the core's result port | at most 32 cycles | 6 | `make core-kill` |
 | 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
 | 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,040 at level 4, 38,112 at level 16 | `make top-large-throughput` |
 | noise-only decodes of that code, mean share of a full decode | at most 40% | 81% in simulation (its images mostly disable the checkpoints), 68% to 83% in the model with calibrated thresholds | `make core-test`, `make sweep-noise` |
