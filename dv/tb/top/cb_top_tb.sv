@@ -703,6 +703,8 @@ module cb_top_tb #(
   int unsigned skipped_of_job[int];
   int first_ended_pair[int];
   int unsigned aborted_decoding = 0;
+  int last_status = -1;
+  int last_cycles = 0;
 
   function automatic string status_name(int status);
     case (status)
@@ -745,6 +747,8 @@ module cb_top_tb #(
     status_got = int'(record[35:32]);
     generation = int'(record[95:80]);
     cycles = int'(record[107:96]);
+    last_status = status_got;
+    last_cycles = cycles;
 
     // Check the generation against the commits of the test
     if (status_got == StatusInvalid || (entry.may_end && status_got == StatusSkipped)) begin

@@ -263,8 +263,10 @@
     fill_queued = decode_fill(8);
     fill_next = decode_fill(2);
 
+    // A core can hold a pair in its front end beside one in its decoder, so the long job needs
+    // more than two pairs a core to keep the next job queued
     note("queued job aborted with its fill complete in a slot");
-    desc = decode_job(1, 4, 6);
+    desc = decode_job(1, 4, 4 * NUM_CORES + 2);
     run_job(desc, fill_long, SLOT_UNITS, job_long);
     desc = decode_job(2, 8, 3);
     stage(desc);
@@ -281,7 +283,7 @@
     note("two queued jobs with one fill tag, the later aborted");
     fills[0] = decode_fill(4);
     fills[1] = decode_fill(8);
-    desc = decode_job(1, 4, 4);
+    desc = decode_job(1, 4, 4 * NUM_CORES);
     run_job(desc, fill_long, SLOT_UNITS, job_long);
     desc = decode_job(5, 4, 2);
     stage(desc);
@@ -322,6 +324,19 @@
       idle_cycles(delay);
       abort_job(job, desc.tag, accepted);
       wait_records(100000);
+      note($sformatf("abort %0d cycles after the doorbell: %s, cycle count %0d", delay,
+                     status_name(last_status), last_cycles));
+
+      // Report how long a core stays busy after the record, which wait_records has flagged
+      begin
+        logic [31:0] status;
+        longint unsigned start = cycle;
+        reg_read(RegStatus, status);
+        if (status[9]) begin
+          poll(RegStatus, 32'h200, 32'h0, 20000);
+          note($sformatf("a core stayed busy %0d more cycles", cycle - start));
+        end
+      end
     end
     expect_min("aborted records from the gather sweep", status_count[StatusAborted], 1);
 
@@ -393,14 +408,15 @@
     u_mem.aw_stall = 20;
     wait_records(100000);
 
+    // Pairs enough to fill the reorder buffer, a burst of eight and every core, with more left
     note("abort of a job with a full reorder buffer waiting for the write channel");
     u_mem.aw_stall = 100;
     fill = decode_fill(4);
-    desc = decode_job(12, 4, ROB_ENTRIES + 4 * NUM_CORES);
+    desc = decode_job(12, 4, ROB_ENTRIES + 8 + 8 * NUM_CORES);
     stage(desc);
     send_fill(fill, 12, SLOT_UNITS);
     post(fill, job);
-    idle_cycles(1000 * (ROB_ENTRIES / NUM_CORES) + 2000);
+    idle_cycles(700 * ((ROB_ENTRIES + 8) / NUM_CORES) + 2000);
     abort_job(job, desc.tag, accepted);
     idle_cycles(200);
     u_mem.aw_stall = 20;
