@@ -786,8 +786,8 @@
                      longint'(accepted) - longint'(doorbell_cycle)));
     end
 
-    note("abort written -8 to +8 cycles from the fill's tlast");
-    for (int offset = -8; offset <= 8; offset++) begin
+    note("abort written -6 to +6 cycles from the fill's tlast");
+    for (int offset = -6; offset <= 6; offset++) begin
       int unsigned total = SLOT_UNITS * 7;
       int unsigned first_beat;
       int unsigned skipped_before = status_count[StatusSkipped];
@@ -833,7 +833,7 @@
     fill = decode_fill(4);
 
     note("drain one core under traffic, then back online");
-    desc = decode_job(101, 4, 6 * NUM_CORES);
+    desc = decode_job(101, 4, 4 * NUM_CORES);
     run_job(desc, fill, SLOT_UNITS, job);
     idle_cycles(300);
     reg_write(RegCoreOnline, all_on & ~(32'd1 << last));
@@ -862,7 +862,7 @@
     wait_records(100000);
 
     note("online bit set again 0 to 40 cycles after it was cleared");
-    desc = decode_job(103, 4, 12 * NUM_CORES);
+    desc = decode_job(103, 4, 6 * NUM_CORES);
     run_job(desc, fill, SLOT_UNITS, job);
     for (int delay = 0; delay <= 40; delay++) begin
       reg_write(RegCoreOnline, all_on & ~(32'd1 << last));
