@@ -28,6 +28,7 @@ constexpr double kShareTarget = 0.40;
 constexpr double kFalseAlarmRatio = 1.5;
 constexpr int kDisabled = 0xFFFF;
 constexpr int kMinSamples = 1000;
+constexpr int kMinCodeSamples = 200;
 constexpr uint16_t kRntiList[8] = {0x4601, 0x1234, 0xFFFF, 0x0001, 0xBEEF, 0x5A5A, 0x00C3, 0x8000};
 
 // One code with its own SNR points
@@ -735,20 +736,24 @@ int run_calibrate(const Options &options) {
   std::vector<int> lists = options.lists;
   if (lists.empty()) lists.push_back(options.list_size);
 
-  // Metrics of correct decodes by list, family, set, class and checkpoint
+  // Metrics of correct decodes by list, code, family, set and checkpoint
   using Pool = std::vector<int>;
+  size_t run_count = lists.size() * options.points.size();
   std::vector<std::vector<std::vector<Pool>>> pool(
-      lists.size(), std::vector<std::vector<Pool>>(
-                        family_count, std::vector<Pool>(cbm::kNumSets * cbm::kNumClasses * 3)));
-  auto slot = [](int set, int code_class, int k) { return (set * cbm::kNumClasses + code_class) * 3 + k; };
+      run_count, std::vector<std::vector<Pool>>(family_count, std::vector<Pool>(cbm::kNumSets * 3)));
+  std::vector<int> run_class(run_count, -1);
+  auto slot = [](int set, int k) { return set * 3 + k; };
 
   for (size_t li = 0; li < lists.size(); li++) {
     Options local = options;
     local.list_size = lists[li];
-    for (const Point &config : options.points) {
+    for (size_t pi = 0; pi < options.points.size(); pi++) {
+      const Point &config = options.points[pi];
+      size_t run = li * options.points.size() + pi;
       sweep::Code code;
       if (!code_for(options, config.al, config.a_len, code, config.pbch)) continue;
       int code_class = code.model.code_class;
+      run_class[run] = code_class;
       std::printf("calibrate: %s class %d, L=%d, %ld frames a point from %.2f dB\n",
                   config_name(code).c_str(), code_class, local.list_size, options.frames,
                   config.snr.front());
@@ -814,7 +819,7 @@ int run_calibrate(const Options &options) {
             correct++;
             for (int k = 0; k < 3; k++)
               if (outcome.metric[k] >= 0)
-                pool[li][f][slot(outcome.set, code_class, k)].push_back(outcome.metric[k]);
+                pool[run][f][slot(outcome.set, k)].push_back(outcome.metric[k]);
           }
         }
         if (first == outcomes.size())
@@ -828,7 +833,7 @@ int run_calibrate(const Options &options) {
     }
   }
 
-  // Thresholds from each list with enough samples, the largest of them
+  // Each code and list with enough samples gives a candidate, and the largest one is taken
   std::FILE *output = options.output.empty() ? nullptr : std::fopen(options.output.c_str(), "w");
   if (!options.output.empty() && !output) {
     std::fprintf(stderr, "cb_sweep: cannot write %s\n", options.output.c_str());
@@ -836,18 +841,22 @@ int run_calibrate(const Options &options) {
   }
   if (output) std::fprintf(output, "# FAMILY SET CLASS C1 C2 C3, written by cb_sweep calibrate\n");
   for (size_t f = 0; f < family_count; f++) {
-    std::printf("calibrate: %s thresholds, 99.9%% point of at least %d correct decodes per list\n",
-                families[f].name.c_str(), kMinSamples);
-    std::printf("  set class  samples by list          C1     C2     C3\n");
+    std::printf("calibrate: %s thresholds, largest 99.9%% point over codes and lists with at "
+                "least %d correct decodes\n", families[f].name.c_str(), kMinCodeSamples);
+    std::printf("  set class  runs  samples      C1     C2     C3\n");
     for (int s = 0; s < cbm::kNumSets; s++) {
       for (int c = 0; c < cbm::kNumClasses; c++) {
         int threshold[3] = {kDisabled, kDisabled, kDisabled};
-        std::string counts;
-        for (int k = 0; k < 3; k++) {
-          for (size_t li = 0; li < lists.size(); li++) {
-            Pool &values = pool[li][f][slot(s, c, k)];
-            if (k == 0) counts += (counts.empty() ? "" : "/") + std::to_string(values.size());
-            if (static_cast<int>(values.size()) < kMinSamples) continue;
+        long samples = 0;
+        int runs = 0;
+        for (size_t run = 0; run < run_count; run++) {
+          if (run_class[run] != c) continue;
+          if (static_cast<int>(pool[run][f][slot(s, 0)].size()) < kMinCodeSamples) continue;
+          runs++;
+          samples += pool[run][f][slot(s, 0)].size();
+          for (int k = 0; k < 3; k++) {
+            Pool &values = pool[run][f][slot(s, k)];
+            if (static_cast<int>(values.size()) < kMinCodeSamples) continue;
             std::sort(values.begin(), values.end());
             int value = std::min(kDisabled - 1, quantile_999(values));
             threshold[k] = threshold[k] == kDisabled ? value : std::max(threshold[k], value);
@@ -855,7 +864,7 @@ int run_calibrate(const Options &options) {
         }
         if (threshold[0] == kDisabled && threshold[1] == kDisabled && threshold[2] == kDisabled)
           continue;
-        std::printf("  %3d %5d  %-22s %6d %6d %6d\n", s, c, counts.c_str(), threshold[0],
+        std::printf("  %3d %5d  %4d  %7ld  %6d %6d %6d\n", s, c, runs, samples, threshold[0],
                     threshold[1], threshold[2]);
         if (output)
           std::fprintf(output, "%s %d %d %d %d %d\n", families[f].name.c_str(), s, c, threshold[0],
