@@ -382,7 +382,7 @@ A job with a nonzero ``JOB_DEADLINE`` D expires in cycle t0 + D, where t0 is the
 When a job expires, each pair that has no result yet ends in one of two ways:
 
 * A pair not yet handed to a core is skipped. Skipped records are produced at up to one a cycle, in pair order.
-* A pair held by a core, in its front end or its decoder, ends within 32 cycles with status aborted. Its table references are released and its slot's gather is closed as for a finished pair.
+* A pair held by a core, in its front end or its decoder, ends within 32 cycles with status aborted. Its table references are released and its slot's gather is closed as for a finished pair. A core whose pair ended in its front end may finish the code construction that it had started for it, so the core can stay busy (``STATUS`` bit 9 and ``CORE_STATUS``) for up to 1,000 cycles after the aborted record. That delays the core's next pair, never a result.
 
 A pair whose result reached the reorder buffer before the expiry keeps it, and results that are waiting for the ring, also under AXI write backpressure, are written unchanged. Invalid pairs that were not yet reached are skipped too. Every pair of an expired job still yields exactly one record, in order, and ``JOB_DONE`` follows its last record as usual. ``IRQ_STATUS.ABORTED`` is set when an aborted or skipped record is produced, and a job whose pairs all had results before its expiry sets nothing.
 

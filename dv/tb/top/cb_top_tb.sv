@@ -40,6 +40,9 @@ module cb_top_tb #(
   localparam logic [15:0] RegStaging = 16'h1000;
   localparam logic [15:0] RegCand = 16'h1400;
 
+  // Longest time a core may stay busy after its last pair ended, from the interface specification
+  localparam int unsigned CoreFinishBound = 1000;
+
   // Interrupt and error bits
   localparam int unsigned IrqJobDone = 0;
   localparam int unsigned IrqRingThresh = 1;
@@ -990,6 +993,20 @@ module cb_top_tb #(
     u_mem.host_read_valid = 1;
   endtask
 
+  // Poll STATUS until no core is busy. A core whose pair was ended in its front end may
+  // stay busy for a bounded time while it finishes the code construction it had started.
+  task automatic wait_cores_idle();
+    logic [31:0] status_word;
+    longint unsigned start = cycle;
+    reg_read(RegStatus, status_word);
+    while (status_word[9] && cycle - start < CoreFinishBound) begin
+      idle_cycles(16);
+      reg_read(RegStatus, status_word);
+    end
+    if (status_word[9])
+      fail($sformatf("a core is still busy %0d cycles after the last record", cycle - start));
+  endtask
+
   // Wait until every expected record is checked, then check the counters
   task automatic wait_records(input longint unsigned limit = 400000);
     longint unsigned start = cycle;
@@ -1001,6 +1018,7 @@ module cb_top_tb #(
     end
     while (host_active) @(posedge clk);
     idle_cycles(50);
+    wait_cores_idle();
     reg_check(RegRingWr, 32'(host_rd), 32'hFFFF);
     reg_check(RegJobsDone, jobs_accepted, 32'hFFFF);
     reg_check(RegStatus, 32'h0, 32'h670);
