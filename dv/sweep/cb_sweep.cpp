@@ -741,6 +741,8 @@ int run_calibrate(const Options &options) {
   size_t run_count = lists.size() * options.points.size();
   std::vector<std::vector<std::vector<Pool>>> pool(
       run_count, std::vector<std::vector<Pool>>(family_count, std::vector<Pool>(cbm::kNumSets * 3)));
+  std::vector<std::vector<std::vector<long>>> set_count(
+      run_count, std::vector<std::vector<long>>(family_count, std::vector<long>(cbm::kNumSets, 0)));
   std::vector<int> run_class(run_count, -1);
   auto slot = [](int set, int k) { return set * 3 + k; };
 
@@ -817,6 +819,7 @@ int run_calibrate(const Options &options) {
             const Outcome &outcome = outcomes[point][frame * family_count + f];
             if (!outcome.correct) continue;
             correct++;
+            set_count[run][f][outcome.set]++;
             for (int k = 0; k < 3; k++)
               if (outcome.metric[k] >= 0)
                 pool[run][f][slot(outcome.set, k)].push_back(outcome.metric[k]);
@@ -843,6 +846,29 @@ int run_calibrate(const Options &options) {
   for (size_t f = 0; f < family_count; f++) {
     std::printf("calibrate: %s thresholds, largest 99.9%% point over codes and lists with at "
                 "least %d correct decodes\n", families[f].name.c_str(), kMinCodeSamples);
+
+    // Find the set floor of each class
+    std::vector<int> floor(cbm::kNumClasses, 0);
+    for (int c = 0; c < cbm::kNumClasses; c++) {
+      int lowest = cbm::kNumSets;
+      for (size_t run = 0; run < run_count; run++) {
+        if (run_class[run] != c) continue;
+        const std::vector<long> &counts = set_count[run][f];
+        long correct = 0;
+        for (long count : counts) correct += count;
+        if (correct < kMinCodeSamples) continue;
+        int set = 0;
+        long below = 0;
+        while (set + 1 < cbm::kNumSets && 1000 * (below + counts[set]) <= correct)
+          below += counts[set++];
+        lowest = std::min(lowest, set);
+      }
+      if (lowest < cbm::kNumSets) floor[c] = lowest;
+    }
+    std::printf("  set floor by class");
+    for (int c = 0; c < cbm::kNumClasses; c++) std::printf(" %d", floor[c]);
+    std::printf("\n");
+
     std::printf("  set class  runs  samples      C1     C2     C3\n");
     for (int s = 0; s < cbm::kNumSets; s++) {
       for (int c = 0; c < cbm::kNumClasses; c++) {
@@ -862,6 +888,7 @@ int run_calibrate(const Options &options) {
             threshold[k] = threshold[k] == kDisabled ? value : std::max(threshold[k], value);
           }
         }
+        if (s < floor[c]) threshold[0] = 0;
         if (threshold[0] == kDisabled && threshold[1] == kDisabled && threshold[2] == kDisabled)
           continue;
         std::printf("  %3d %5d  %4d  %7ld  %6d %6d %6d\n", s, c, runs, samples, threshold[0],
