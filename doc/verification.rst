@@ -334,6 +334,9 @@ Make targets
    * - ``core-agree-smoke``
      - the core testbench on 50 AWGN frames at each of the 12 accuracy points
      - yes
+   * - ``core-noise-smoke``
+     - the core testbench on 18 noiseless and 60 noise-only candidates at level 8, A = 140, L = 8, with the committed ib4 sets, reporting the noise-only cycle share
+     - yes
    * - ``top-test``, ``top-large-test``
      - the top-level CI sets of both builds
      - yes
@@ -351,6 +354,9 @@ Make targets
      - no
    * - ``core-agree``
      - 2,000 AWGN frames at each of the 12 accuracy points (levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets), every result compared with the model. It found 0 mismatches in 24,000 frames at seed 1.
+     - no
+   * - ``core-noise``
+     - the same at levels 4 and 8 with 300 noise-only candidates each (``CORE_NOISE_PAIRS``), one simulation a code. A share above 40 % is reported, and only a mismatch or a failed run fails.
      - no
    * - ``top-smoke``, ``top-long``, ``top-large-throughput``
      - the top-level sets above

@@ -25,6 +25,7 @@ KINDS = ("clean", "noisy", "noise", "zero", "saturated", "random")
 IMAGES = REPO / "tables" / "images"
 LLR_SCALE = 8.0
 ACCURACY_RNTIS = (0x4601, 0x1234, 0xFFFF, 0x0001)
+NOISE_RNTIS = 8
 
 # One code (A, AL, PBCH) of each termination class 0 to 8, and the order in which the class
 # phase decodes them. Neighbours in the order differ in class and in whether they stop.
@@ -293,6 +294,64 @@ def write_accuracy(seed, writer, point, frames, slot):
     return slot
 
 
+def write_noise(seed, writer, point, frames, slot):
+    """Noiseless frames of one code, then noise-only candidates at its Es/N0, at L = 8"""
+    level, a, bits, es_n0 = point
+    rng = np.random.default_rng((seed, level, a, bits, 0x6E6F))
+    per_slot = SLOT_UNITS // level
+    rntis = [int(v) for v in rng.choice(np.arange(1, 0x10000), NOISE_RNTIS, replace=False)]
+
+    # Fill one slot with full decodes first
+    slot ^= 1
+    fill = []
+    sent = []
+    for _ in range(per_slot):
+        payload = rng.integers(0, 2, a)
+        rnti_index = int(rng.integers(0, NOISE_RNTIS))
+        bits_sent = cb_frames.encode(payload, rntis[rnti_index], level)
+        fill.extend(int(v) for v in np.where(bits_sent == 0, 127, -127))
+        sent.append((rnti_index, payload))
+    writer.slot(slot, fill)
+    for cand, (rnti_index, payload) in enumerate(sent):
+        writer.pair(cand, 0, 8, False, a, level, cand * level, slot, rntis, None, "budget")
+        writer.truth(rnti_index, payload)
+
+    # Then the noise-only candidates, slot by slot
+    written = 0
+    while written < frames:
+        slot ^= 1
+        count = min(per_slot, frames - written)
+        fill = []
+        for _ in range(count):
+            llrs = cb_frames.noise_llrs(108 * level, es_n0, rng)
+            fill.extend(int(v) for v in cb_frames.to_int8(llrs, LLR_SCALE))
+        writer.slot(slot, fill)
+        for cand in range(count):
+            writer.pair(cand, 0, 8, False, a, level, cand * level, slot, rntis, None,
+                        "budget-noise")
+        written += count
+    return slot
+
+
+def noise_cases(args):
+    with open(args.output, "w", encoding="ascii") as handle:
+        writer = Writer(handle)
+        slot = 1
+        family = None
+        generation = 0
+        for point in args.noise:
+            level, a, bits, es_n0 = point
+            if bits != family:
+                family = bits
+                generation += 1
+                load_family(writer, bits, generation)
+            print(f"gen_core_cases: {point_name(point)} noise-only at Es/N0 {es_n0:.2f} dB, "
+                  f"{args.pairs} candidates", flush=True)
+            slot = write_noise(args.seed, writer, point, args.pairs, slot)
+        writer.wait()
+    print(f"gen_core_cases: {writer.pairs} pairs written to {args.output}", flush=True)
+
+
 def accuracy_cases(args):
     with open(args.output, "w", encoding="ascii") as handle:
         writer = Writer(handle)
@@ -320,7 +379,13 @@ def main(argv=None):
     parser.add_argument("--accuracy", type=accuracy_point, nargs="+", metavar="AL/A/BITS/ESN0",
                         help="AWGN frames of accuracy points, --pairs each, instead of random pairs")
     parser.add_argument("--output", required=True)
+    parser.add_argument("--noise", type=accuracy_point, nargs="+", metavar="AL/A/BITS/ESN0",
+                        help="a slot of noiseless frames, then --pairs noise-only candidates")
     args = parser.parse_args(argv)
+
+    if args.noise:
+        noise_cases(args)
+        return 0
 
     if args.accuracy:
         accuracy_cases(args)

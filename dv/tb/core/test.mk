@@ -148,3 +148,61 @@ core-agree-smoke:
 	@$(call core_agree_run,$(CORE_AGREE_SMOKE_FRAMES),smoke)
 
 TESTS += core-test core-kill core-slice core-saved core-agree-smoke
+
+# Noise-only early termination on the committed ib4 sets, N = 512, K = 164, L = 8
+CORE_NOISE_BUILD := $(CORE_BUILD)/noise
+CORE_NOISE_PAIRS ?= 300
+CORE_NOISE_SMOKE_PAIRS ?= 60
+CORE_NOISE_SEED ?= 1
+
+# AL/A/index bits/Es-N0 in dB, each at the float decoder's 1% point of the code
+CORE_NOISE_POINTS := 4/140/4/0.62 8/140/4/-2.63
+
+# Simulate each code on its own and list the shares: candidates, points. A missed 40% target
+# is reported, and only a failed run or a mismatch fails.
+core_noise_run = \
+  mkdir -p $(CORE_NOISE_BUILD); \
+  status=0; results=""; \
+  for point in $(2); do \
+    name=$$(echo $$point | awk -F/ '{ printf "al%s_a%s_ib%s", $$1, $$2, $$3 }'); \
+    log=$(CORE_NOISE_BUILD)/$$name.log; \
+    $(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(CORE_NOISE_SEED) --pairs $(1) \
+      --output $(CORE_NOISE_BUILD)/$$name.txt --noise $$point || exit 1; \
+    echo "noise: simulating $$name"; \
+    run=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_NOISE_SEED),$(CORE_DPI) \
+      $(CORE_DPI_FLAGS) +cases=$(CORE_NOISE_BUILD)/$$name.txt +budget=$(CORE_BUDGET)) \
+      > $$log 2>&1 || run=$$?; \
+    full=$$(sed -n 's/^cbm_tb: cycles of budget decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log); \
+    noise=$$(sed -n 's/^cbm_tb: cycles of budget-noise decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log); \
+    share=$$(sed -n 's/^cbm_tb: noise-only decodes of the same code average \([0-9]*\)% .*/\1/p' $$log); \
+    if [ $$run != 0 ] || ! grep -q '^cb_core_tb: PASSED$$' $$log || [ -z "$$full" ] || \
+       [ -z "$$noise" ] || [ -z "$$share" ]; then \
+      echo "noise: $$name did not pass (exit status $$run), log in $$log"; \
+      grep -m 20 -A 8 'MISMATCH\|FATAL\|ERROR\|Error' $$log || true; \
+      status=1; continue; \
+    fi; \
+    echo "noise: $$name $$(sed -n 's/^cbm_tb: \(statuses: .*\)/\1/p' $$log)"; \
+    target=met; [ $$share -le 40 ] || target=MISSED; \
+    results="$$results$$name $$full $$noise $$share% $$target\n"; \
+  done; \
+  printf '%-14s %10s %11s %11s %12s %6s  %s\n' code 'full pairs' 'full cycles' 'noise pairs' \
+    'noise cycles' share 'target 40%'; \
+  printf %b "$$results" | while read -r name fp fc np nc share target; do \
+    printf '%-14s %10s %11s %11s %12s %6s  %s\n' $$name $$fp $$fc $$np $$nc $$share $$target; \
+  done; \
+  [ $$status = 0 ] || { echo "noise: FAILED, logs in $(CORE_NOISE_BUILD)"; exit 1; }; \
+  echo "noise: every result matches the model"
+
+.PHONY: core-noise core-noise-smoke
+
+# 300 candidates a code, about two minutes
+core-noise:
+	@echo "test: cb_core noise-only cycle share, $(CORE_NOISE_PAIRS) candidates a code"
+	@$(call core_noise_run,$(CORE_NOISE_PAIRS),$(CORE_NOISE_POINTS))
+
+# 60 candidates at AL 8 only, under a minute
+core-noise-smoke:
+	@echo "test: cb_core noise-only cycle share, $(CORE_NOISE_SMOKE_PAIRS) candidates at AL 8"
+	@$(call core_noise_run,$(CORE_NOISE_SMOKE_PAIRS),$(lastword $(CORE_NOISE_POINTS)))
+
+TESTS += core-noise-smoke
