@@ -58,6 +58,7 @@ module cb_plan
 
   state_e state_d, state_q;
   plan_code_t [NumHalves-1:0] code_d, code_q;
+  plan_code_t active_code_q;
   plan_code_t build_d, build_q;
   logic active_d, active_q;
   logic ready_half_d, ready_half_q;
@@ -157,12 +158,14 @@ module cb_plan
       state_q <= StFree;
       code_q <= '0;
       build_q <= '0;
+      active_code_q <= '0;
       active_q <= 1'b0;
       ready_half_q <= 1'b0;
       read_half_q <= 1'b0;
     end else begin
       state_q <= state_d;
       code_q <= code_d;
+      active_code_q <= code_d[active_d];
       build_q <= build_d;
       active_q <= active_d;
       ready_half_q <= ready_half_d;
@@ -249,13 +252,17 @@ module cb_plan
   // Drive the active half
   assign prep_ready_o = state_q == StFree;
   assign idle_ready_o = state_q == StReady;
-  assign n_log2_o = code_q[active_q].n_log2;
-  assign rm_mode_o = code_q[active_q].rm_mode;
-  assign k_o = code_q[active_q].k;
-  assign a_len_o = code_q[active_q].a_len;
-  assign pbch_o = code_q[active_q].pbch;
-  assign code_class_o = code_q[active_q].code_class;
-  assign num_nodes_o = code_q[active_q].num_nodes;
+
+  // The code fields come from a registered copy of the active half, loaded with the next
+  // state of the half that becomes active, so it always equals code_q[active_q]. Selecting
+  // the half here put the select's fan-out in front of the CRC and PE address logic.
+  assign n_log2_o = active_code_q.n_log2;
+  assign rm_mode_o = active_code_q.rm_mode;
+  assign k_o = active_code_q.k;
+  assign a_len_o = active_code_q.a_len;
+  assign pbch_o = active_code_q.pbch;
+  assign code_class_o = active_code_q.code_class;
+  assign num_nodes_o = active_code_q.num_nodes;
   assign node_o = node_t'(node_rdata[read_half_q]);
   assign unused_node_addr = ^node_addr_i[NodeIdxW-1:NodeAddrW];
 
@@ -304,6 +311,7 @@ module cb_plan
   `CB_ASSERT(NodesFit, tree_done |-> tree_nodes <= (NodeIdxW + 1)'(NodeDepth))
   `CB_ASSERT(ClassInRange, tree_done |-> build_q.code_class < ClassW'(NumCodeClasses))
   `CB_ASSERT(ActiveStable, !swap_i |=> active_q == $past(active_q))
+  `CB_ASSERT(ActiveCodeCopy, active_code_q == code_q[active_q])
   `CB_ASSERT_KNOWN(PrepReadyKnown, prep_ready_o)
   `CB_ASSERT_KNOWN(IdleReadyKnown, idle_ready_o)
   `CB_ASSERT_KNOWN(NumNodesKnown, num_nodes_o)
