@@ -79,18 +79,18 @@ module cb_pe
   end
 
   cb_pe_tcopy u_tcopy (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_half_i(active_half_q),
-      .we_i         (tcopy_we_i),
-      .row_i        (tcopy_row_i),
-      .data_i       (tcopy_data_i),
-      .depth_i      (op_depth_i),
-      .mode3_o      (mode3_o),
-      .metric_tbl_o (metric_tbl_o),
-      .term_thr_o   (term_thr_o),
-      .f_tbl_o      (f_tbl),
-      .g_tbl_o      (g_tbl)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .swap_i      (swap_i),
+      .we_i        (tcopy_we_i),
+      .row_i       (tcopy_row_i),
+      .data_i      (tcopy_data_i),
+      .depth_i     (op_depth_i),
+      .mode3_o     (mode3_o),
+      .metric_tbl_o(metric_tbl_o),
+      .term_thr_o  (term_thr_o),
+      .f_tbl_o     (f_tbl),
+      .g_tbl_o     (g_tbl)
   );
 
   cb_pe_chan u_chan (
@@ -129,7 +129,6 @@ module cb_pe
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .op_g_i      (op_g_i),
-        .mode3_i     (mode3_o),
         .f_tbl_i     (f_tbl),
         .g_tbl_i     (g_tbl),
         .entry_mask_i(entry_mask),

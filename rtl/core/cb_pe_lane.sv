@@ -10,7 +10,6 @@ module cb_pe_lane
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          op_g_i,
-    input  logic                                          mode3_i,
     input  logic [MagPairs-1:0][    MagW-1:0]             f_tbl_i,
     input  logic [         1:0][MagPairs-1:0][IndexW-1:0] g_tbl_i,
     input  logic [ PeWidth-1:0]                           entry_mask_i,
@@ -21,8 +20,6 @@ module cb_pe_lane
     output logic [ PeWidth-1:0][  IndexW-1:0]             result_o,
     output logic [ PeWidth-1:0][  IndexW-1:0]             res_o
 );
-
-  localparam logic [MagW-1:0] Mode3Max = MagW'(3);
 
   logic [PeWidth-1:0][IndexW-1:0] res_q;
 
@@ -37,7 +34,6 @@ module cb_pe_lane
     logic [IndexW-1:0] g_entry;
     logic              sign;
     logic [  MagW-1:0] mag;
-    logic [  MagW-1:0] mag_clamped;
 
     assign a_sign = a_i[pe][IndexW-1];
     assign b_sign = b_i[pe][IndexW-1];
@@ -52,9 +48,8 @@ module cb_pe_lane
 
     assign sign = op_g_i ? (b_sign ^ g_entry[IndexW-1]) : (a_sign ^ b_sign);
     assign mag = op_g_i ? g_entry[MagW-1:0] : f_mag;
-    assign mag_clamped = (mode3_i && (mag > Mode3Max)) ? Mode3Max : mag;
 
-    assign result_o[pe] = entry_mask_i[pe] ? {sign, mag_clamped} : '0;
+    assign result_o[pe] = entry_mask_i[pe] ? {sign, mag} : '0;
   end
 
   // Hold the result of the last operation of this path
