@@ -238,7 +238,7 @@ Code plan
    ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs. The code fields of the active half (n, K, A', PBCH flag, rate-matching mode, class and schedule length) are driven from a register that is loaded with the next state of the half that becomes active, so that no half select lies in front of the CRC and PE address logic.
 
 PE array
-   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) looks up the 3-bit f magnitude and both g entries of the depth's tables for each of its 32 PEs and picks the g entry late by the sign agreement. The 3-bit clamp is applied to the tables of the depth before they reach the lanes (see the table copy below). The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
+   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. The 3-bit clamp is applied to the tables of the depth before they reach the lanes (see the table copy below). The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
 
 Table copy
    ``cb_pe_tcopy`` keeps two halves, each with the mode flag (3-bit indices), the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The quantizer thresholds stay in ``cb_quant``. The halves are not selected on reading. Writes go to the idle registers, and the swap pulse exchanges the contents of the two halves, so that the tables reach the LUTs straight from registers. A write in the swap cycle lands in the half that becomes active. The f and g magnitudes of the selected depth are clamped to 3 in 3-bit mode on the table side of the LUTs, off the index path through the lanes. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.

@@ -45,6 +45,7 @@ module cb_pe
   logic [PeWidth-1:0] entry_mask;
   logic [FTableW-1:0] f_tbl;
   logic [GTableW-1:0] g_tbl;
+  logic [GTableW-1:0] lut;
   row_t               chan_a;
   row_t               chan_b;
   row_t [   MaxL-1:0] mem_a;
@@ -93,6 +94,18 @@ module cb_pe
       .g_tbl_o     (g_tbl)
   );
 
+  // Merge the f table into the g table layout for an f operation
+  always_comb begin
+    lut = g_tbl;
+    if (!op_g_i) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned pair = 0; pair < FTableW / MagW; pair++) begin
+          lut[(half*(FTableW/MagW)+pair)*IndexW+:IndexW] = {1'(half), f_tbl[pair*MagW+:MagW]};
+        end
+      end
+    end
+  end
+
   cb_pe_chan u_chan (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -129,8 +142,7 @@ module cb_pe
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .op_g_i      (op_g_i),
-        .f_tbl_i     (f_tbl),
-        .g_tbl_i     (g_tbl),
+        .lut_i       (lut),
         .entry_mask_i(entry_mask),
         .a_i         (mem_a[path]),
         .b_i         (mem_b[path]),
