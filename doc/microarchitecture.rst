@@ -313,7 +313,9 @@ The block has one clock. Each core slice gates it for its own core through ``cb_
 Timing and area
 ---------------
 
-The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of the small build, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage, which brought ``cb_core`` and the small build within the clock on the synthesis tool's layout estimate. The plain synthesis report of both is still a few hundred picoseconds negative, and no layout has been run.
+The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of the small build, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage, which brought ``cb_core`` and the small build within the clock on the synthesis tool's layout estimate.
+
+Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap and clamps on the table side, so no half select and no clamp lie on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` every register-to-register path of the PE array and the path unit has at least 22 ps of slack. The worst path of the core is in the plan's tree walk (``u_plan.u_tree.offset_q`` to ``node_q``), which still misses the clock by 61 ps. No layout has been run.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
