@@ -45,6 +45,7 @@ module cb_pe
   logic [PeWidth-1:0] entry_mask;
   logic [FTableW-1:0] f_tbl;
   logic [GTableW-1:0] g_tbl;
+  logic [GTableW-1:0] lut;
   row_t               chan_a;
   row_t               chan_b;
   row_t [   MaxL-1:0] mem_a;
@@ -79,19 +80,31 @@ module cb_pe
   end
 
   cb_pe_tcopy u_tcopy (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_half_i(active_half_q),
-      .we_i         (tcopy_we_i),
-      .row_i        (tcopy_row_i),
-      .data_i       (tcopy_data_i),
-      .depth_i      (op_depth_i),
-      .mode3_o      (mode3_o),
-      .metric_tbl_o (metric_tbl_o),
-      .term_thr_o   (term_thr_o),
-      .f_tbl_o      (f_tbl),
-      .g_tbl_o      (g_tbl)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .swap_i      (swap_i),
+      .we_i        (tcopy_we_i),
+      .row_i       (tcopy_row_i),
+      .data_i      (tcopy_data_i),
+      .depth_i     (op_depth_i),
+      .mode3_o     (mode3_o),
+      .metric_tbl_o(metric_tbl_o),
+      .term_thr_o  (term_thr_o),
+      .f_tbl_o     (f_tbl),
+      .g_tbl_o     (g_tbl)
   );
+
+  // Merge the f table into the g table layout for an f operation
+  always_comb begin
+    lut = g_tbl;
+    if (!op_g_i) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned pair = 0; pair < FTableW / MagW; pair++) begin
+          lut[(half*(FTableW/MagW)+pair)*IndexW+:IndexW] = {1'(half), f_tbl[pair*MagW+:MagW]};
+        end
+      end
+    end
+  end
 
   cb_pe_chan u_chan (
       .clk_i        (clk_i),
@@ -129,9 +142,7 @@ module cb_pe
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .op_g_i      (op_g_i),
-        .mode3_i     (mode3_o),
-        .f_tbl_i     (f_tbl),
-        .g_tbl_i     (g_tbl),
+        .lut_i       (lut),
         .entry_mask_i(entry_mask),
         .a_i         (mem_a[path]),
         .b_i         (mem_b[path]),
