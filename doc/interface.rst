@@ -352,7 +352,7 @@ A doorbell is refused with SLVERR, nothing is queued and ``IRQ_STATUS.DOORBELL_R
 * the queue already holds four jobs (``ERR_DETAIL.REFUSED_FULL``, ``JOB_STATUS`` result 2);
 * a staging write got SLVERR since the previous doorbell (``REFUSED_STAGING``, result 6), because the staged job may then be partly an older one;
 * the header is out of range (``ERR_DETAIL.REFUSED_HEADER``, result 3): list size 0, candidate count 0 or above 256, RNTI count 0 or above 8, a candidate below the count not written since the previous doorbell, or a pair count of 0 or above 256;
-* the job tag is live (``REFUSED_TAG``, result 4). A job is live from its accepted doorbell until the write response of its last record, so a tag names one live job at a time. Liveness is taken from the cycle before the doorbell is performed, so a response that arrives while the doorbell is being checked does not yet free the tag;
+* the job tag is live (``REFUSED_TAG``, result 4). A job is live from its accepted doorbell until the write response of its last record, so a tag names one live job at a time. A response that arrives within three cycles of the cycle in which the doorbell is performed may not yet free the tag, so the doorbell can still be refused;
 * the fill tag is on the owed-fill list (``REFUSED_OWED``, result 5), see Deadlines and abort.
 
 Every doorbell, accepted or refused, clears the record of a rejected staging write.
