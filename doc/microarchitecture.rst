@@ -275,13 +275,13 @@ Set choice and quantizer
    ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level. In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. The reserved beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it.
 
 Code plan
-   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
+   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs. The code fields of the active half (n, K, A', PBCH flag, rate-matching mode, class and schedule length) are driven from a register that is loaded with the next state of the half that becomes active, so that no half select lies in front of the CRC and PE address logic.
 
 PE array
-   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) looks up the 3-bit f magnitude and both g entries of the depth's tables for each of its 32 PEs and picks the g entry late by the sign agreement, then clamps to 3 in 3-bit mode. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
+   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. The 3-bit clamp is applied to the tables of the depth before they reach the lanes (see the table copy below). The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
 
 Table copy
-   ``cb_pe_tcopy`` keeps two halves, each with the mode flag (3-bit indices), the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The quantizer thresholds stay in ``cb_quant``. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.
+   ``cb_pe_tcopy`` keeps two halves, each with the mode flag (3-bit indices), the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The quantizer thresholds stay in ``cb_quant``. The halves are not selected on reading. Writes go to the idle registers, and the swap pulse exchanges the contents of the two halves, so that the tables reach the LUTs straight from registers. A write in the swap cycle lands in the half that becomes active. The f and g magnitudes of the selected depth are clamped to 3 in 3-bit mode on the table side of the LUTs, off the index path through the lanes. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.
 
 Index memory and lazy copy
    ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
@@ -313,7 +313,9 @@ The block has one clock. Each core slice gates it for its own core through ``cb_
 Timing and area
 ---------------
 
-The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of the small build, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage, which brought ``cb_core`` and the small build within the clock on the synthesis tool's layout estimate. The plain synthesis report of both is still a few hundred picoseconds negative, and no layout has been run.
+The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of the small build, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage, which brought ``cb_core`` and the small build within the clock on the synthesis tool's layout estimate.
+
+Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap and clamps on the table side, so no half select and no clamp lie on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` every register-to-register path of the PE array and the path unit has at least 22 ps of slack. The worst path of the core is in the plan's tree walk (``u_plan.u_tree.offset_q`` to ``node_q``), which still misses the clock by 61 ps. No layout has been run.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
