@@ -58,6 +58,7 @@ struct Options {
   double quantile = 1.0;
   std::string output;
   bool pbch = false;
+  bool set_floor = false;
   std::vector<Point> points;
   std::vector<int> lists;
 };
@@ -68,7 +69,8 @@ struct Options {
                "usage: cb_sweep frames|accuracy|noise|calibrate|study [--al L,..] [--a A,..] [--pbch]\n"
                "  [--mode 4,3] [--family ib|uniform] [--snr a:b:step | --snr x,y,..]\n"
                "  [--frames n] [--seed s] [--threads t] [--list l] [--rntis r] [--float]\n"
-               "  [--margin m] [--images dir] [--output file] [--point AL/A/SNRs ..]\n");
+               "  [--margin m] [--images dir] [--output file] [--point AL/A/SNRs ..]\n"
+               "  [--set-floor]\n");
   std::exit(2);
 }
 
@@ -129,6 +131,7 @@ Options parse(int argc, char **argv) {
     else if (name == "--quantile") options.quantile = std::stod(value());
     else if (name == "--output") options.output = value();
     else if (name == "--pbch") options.pbch = true;
+    else if (name == "--set-floor") options.set_floor = true;
     else if (name == "--point") {
       std::vector<std::string> fields = split(value(), '/');
       if (fields.size() != 3) usage("--point takes AL/A/SNRs, A being pbch for PBCH");
@@ -849,7 +852,7 @@ int run_calibrate(const Options &options) {
 
     // Find the set floor of each class
     std::vector<int> floor(cbm::kNumClasses, 0);
-    for (int c = 0; c < cbm::kNumClasses; c++) {
+    for (int c = 0; c < cbm::kNumClasses && options.set_floor; c++) {
       int lowest = cbm::kNumSets;
       for (size_t run = 0; run < run_count; run++) {
         if (run_class[run] != c) continue;
@@ -865,7 +868,7 @@ int run_calibrate(const Options &options) {
       }
       if (lowest < cbm::kNumSets) floor[c] = lowest;
     }
-    std::printf("  set floor by class");
+    std::printf("  set floor by class%s", options.set_floor ? "" : " (off)");
     for (int c = 0; c < cbm::kNumClasses; c++) std::printf(" %d", floor[c]);
     std::printf("\n");
 

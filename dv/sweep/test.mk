@@ -81,10 +81,14 @@ sweep-study: $(SWEEP)
 	$(SWEEP) study $(SWEEP_OPTIONS) --family uniform,ib --frames $(SWEEP_STUDY_FRAMES) --rntis 8 \
 	  $(addprefix --point ,$(SWEEP_NOISE_POINTS))
 
-# Thresholds of every family, set and class, then the table images that carry them
+# Thresholds of every family, set and class, then the table images that carry them. The set
+# floor stays off until the accuracy sweep shows that it costs no gap.
+SWEEP_SET_FLOOR ?= 0
+
 sweep-calibrate: $(SWEEP)
 	@echo "sweep: calibrating the termination thresholds, $(SWEEP_CALIBRATION_FRAMES) frames a point"
 	$(SWEEP) calibrate $(SWEEP_OPTIONS) --family uniform,ib --lists $(SWEEP_CALIBRATION_LISTS) \
+	  $(if $(filter 1,$(SWEEP_SET_FLOOR)),--set-floor) \
 	  --frames $(SWEEP_CALIBRATION_FRAMES) $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS)) \
 	  --output $(SWEEP_BUILD)/termination.txt
 	cp $(SWEEP_BUILD)/termination.txt tables/termination.txt
