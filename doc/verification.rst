@@ -424,8 +424,8 @@ The figures below are from the make targets named, at seed 1. The targets are th
      - ``top-large-throughput``
    * - noise-only decodes, mean share of a full decode
      - at most 40 %
-     - 81 % (the testbench's images mostly disable the checkpoints)
-     - ``core-test``
+     - 83 % at levels 4 and 8, A = 140, with the committed ib4 sets
+     - ``core-noise``
    * - the same, estimated in the model with the committed sets and calibrated thresholds
      - at most 40 %
      - 68 % to 83 %

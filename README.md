@@ -70,7 +70,7 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | kill bit of a pair held by a core to its aborted result on the core's result port | at most 32 cycles | 6 | `make core-kill` |
 | 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
 | 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,040 at level 4, 38,112 at level 16 | `make top-large-throughput` |
-| noise-only decodes of that code, mean share of a full decode | at most 40% | 81% in simulation (its images mostly disable the checkpoints), 68% to 83% in the model with calibrated thresholds | `make core-test`, `make sweep-noise` |
+| noise-only decodes of that code, mean share of a full decode | at most 40% | 83% in simulation at AL 4 and 8 with the committed ib4 sets, 68% to 83% in the model with calibrated thresholds | `make core-noise`, `make sweep-noise` |
 | accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode | at most 0.3 dB | 0.17 to 0.44 dB, met for 2 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
 | accuracy gap, 3-bit mode | at most 0.7 dB | 0.58 to 1.66 dB, met for 1 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches | `make core-agree` |
