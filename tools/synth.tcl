@@ -41,6 +41,11 @@ set sdc [need SYN_SDC]
 file mkdir $out_dir
 puts "synth.tcl: synthesizing $top into $out_dir"
 
+# Share the machine
+if {[info exists ::env(SYN_THREADS)] && $::env(SYN_THREADS) ne ""} {
+  set_thread_count $::env(SYN_THREADS)
+}
+
 # Load cell and macro libraries
 foreach lib [need SYN_LIBS] {
   read_liberty $lib
@@ -74,3 +79,18 @@ report_design_area
 report_worst_slack -max
 report_worst_slack -min
 report_checks -path_count 5 -format full
+
+# Report register-to-register and port paths apart
+set registers [all_registers]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+puts "synth.tcl: register to register"
+report_checks -from $registers -to $registers -path_count 20 -format end
+report_checks -from $registers -to $registers -path_count 1 -format full
+puts "synth.tcl: input to register"
+report_checks -from $inputs -to $registers -path_count 10 -format end
+puts "synth.tcl: register to output"
+report_checks -from $registers -to $outputs -path_count 10 -format end
+puts "synth.tcl: input to output"
+report_checks -from $inputs -to $outputs -path_count 5 -format end
+puts "synth.tcl: done"

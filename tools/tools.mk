@@ -38,11 +38,12 @@ SYN_CELL_LIBS ?= \
 SYN_MACRO_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
 SYN_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_EFFORT ?= medium
+SYN_THREADS ?= 4
 
 # Synthesize a unit: top, parameter assignments, file list, SDC, output folder
 synth_run = SYN_TOP='$(1)' SYN_PARAMS='$(2)' SYN_FILELIST='$(3)' SYN_SDC='$(4)' \
   SYN_OUT='$(5)' SYN_LIBS='$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' \
-  SYN_DONT_USE='$(SYN_DONT_USE)' SYN_EFFORT='$(SYN_EFFORT)' \
+  SYN_DONT_USE='$(SYN_DONT_USE)' SYN_EFFORT='$(SYN_EFFORT)' SYN_THREADS='$(SYN_THREADS)' \
   $(SYN) tools/synth.tcl
 
 # Tool versions, for logs
