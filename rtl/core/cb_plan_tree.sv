@@ -19,7 +19,6 @@ module cb_plan_tree
 
   localparam int unsigned FastMaxLevel = 5;
   localparam int unsigned NumLevels = LogMaxN + 1;
-  localparam int unsigned LevelSlots = 16;
   localparam int unsigned PosW = LogMaxN + 1;
 
   logic busy_q;
@@ -29,16 +28,19 @@ module cb_plan_tree
   logic node_we_q;
   logic [NodeIdxW-1:0] node_addr_q;
   node_t node_q;
+  logic [MaxN-1:0][3:0] start_level_d, start_level_q;
 
   logic [PosW-1:0] code_size;
-  logic [LevelSlots-1:0] pick_rate0;
-  logic [LevelSlots-1:0] pick_rate1;
-  logic [LevelSlots-1:0] pick_rep;
-  logic [NumLevels-1:0] pick_spc;
-  logic [NumLevels-1:0] terminal;
+  logic [NumLevels-1:0][MaxN-1:0] rate0_at;
+  logic [NumLevels-1:0][MaxN-1:0] rate1_at;
+  logic [NumLevels-1:0][MaxN-1:0] rep_at;
+  logic [NumLevels-1:0][MaxN-1:0] spc_at;
+  node_class_e [MaxN-1:0] start_class;
+  logic [LogMaxN-1:0] position;
   logic [3:0] level;
   node_class_e node_class;
   logic [PosW-1:0] node_end;
+  logic [PosW-1:0] above_level;
   logic [1:0] checkpoint;
   logic last_node;
 
@@ -79,80 +81,75 @@ module cb_plan_tree
       end
     end
 
-    // Select the node that starts at the current offset
-    logic aligned;
-    logic in_code;
-
-    if (lvl < LogMaxN) begin : g_select
-      logic [LogMaxN-lvl-1:0] node_index;
-
-      assign node_index = offset_q[LogMaxN-1:lvl];
-      assign pick_rate0[lvl] = rate0[node_index];
-      assign pick_rate1[lvl] = rate1[node_index];
-      assign pick_rep[lvl] = rep[node_index];
-      assign pick_spc[lvl] = (lvl >= 2) && spc[node_index];
-    end else begin : g_root
-      assign pick_rate0[lvl] = rate0[0];
-      assign pick_rate1[lvl] = rate1[0];
-      assign pick_rep[lvl]   = rep[0];
-      assign pick_spc[lvl]   = spc[0];
+    // Spread the level over the positions, SPC nodes from four leaves up
+    assign rate0_at[lvl] = MaxN'(rate0);
+    assign rate1_at[lvl] = MaxN'(rate1);
+    assign rep_at[lvl]   = MaxN'(rep);
+    if (lvl >= 2) begin : g_spc
+      assign spc_at[lvl] = MaxN'(spc);
+    end else begin : g_no_spc
+      assign spc_at[lvl] = '0;
     end
-    assign aligned = (offset_q & ((PosW'(1) << lvl) - PosW'(1))) == '0;
-    if (lvl == 0) begin : g_leaf_level
-      assign in_code = 1'b1;
-    end else begin : g_node_level
-      assign in_code = 4'(lvl) <= n_log2_i;
-    end
-    assign terminal[lvl] = aligned && in_code
-        && (lvl == 0 || pick_rate0[lvl] || pick_rate1[lvl] || pick_rep[lvl] || pick_spc[lvl]);
   end
 
-  // Levels above 9 match nothing
-  assign pick_rate0[LevelSlots-1:NumLevels] = '0;
-  assign pick_rate1[LevelSlots-1:NumLevels] = '0;
-  assign pick_rep[LevelSlots-1:NumLevels]   = '0;
-
-  // Take the largest terminal node at the offset. Its ancestors are all generic, because
-  // the walk has already split every node that starts before the offset.
+  // Find the largest terminal node that starts at each position. Its ancestors are all
+  // generic, because the walk has already split every node that starts before it.
   always_comb begin
-    level = '0;
-    for (int unsigned lvl = 1; lvl < NumLevels; lvl++) begin
-      if (terminal[lvl]) begin
-        level = 4'(lvl);
+    for (int unsigned pos = 0; pos < MaxN; pos++) begin
+      start_level_d[pos] = '0;
+      start_class[pos]   = rate0_at[0][pos] ? NODE_RATE0 : NODE_LEAF;
+      for (int unsigned lvl = 1; lvl < NumLevels; lvl++) begin
+        if (pos % (1 << lvl) == 0 && 4'(lvl) <= n_log2_i) begin
+          if (rate0_at[lvl][pos>>lvl]) begin
+            start_level_d[pos] = 4'(lvl);
+            start_class[pos]   = NODE_RATE0;
+          end else if (rate1_at[lvl][pos>>lvl]) begin
+            start_level_d[pos] = 4'(lvl);
+            start_class[pos]   = NODE_RATE1;
+          end else if (rep_at[lvl][pos>>lvl]) begin
+            start_level_d[pos] = 4'(lvl);
+            start_class[pos]   = NODE_REP;
+          end else if (spc_at[lvl][pos>>lvl]) begin
+            start_level_d[pos] = 4'(lvl);
+            start_class[pos]   = NODE_SPC;
+          end
+        end
       end
     end
   end
 
-  always_comb begin
-    if (pick_rate0[level]) begin
-      node_class = NODE_RATE0;
-    end else if (level == '0) begin
-      node_class = NODE_LEAF;
-    end else if (pick_rate1[level]) begin
-      node_class = NODE_RATE1;
-    end else if (pick_rep[level]) begin
-      node_class = NODE_REP;
-    end else begin
-      node_class = NODE_SPC;
-    end
+  // Register the node sizes while the mask is still. This keeps the pattern matches out
+  // of the walk loop, which then only selects a size and adds it to the offset.
+  always_ff @(posedge clk_i) begin
+    start_level_q <= start_level_d;
   end
 
-  // Mark the node that reaches leaf cN/4, the later mark when it reaches two
+  // Look up the node at the current offset
+  assign position = offset_q[LogMaxN-1:0];
+  assign level = start_level_q[position];
+  assign node_class = start_class[position];
+
+  // Mark the node that reaches leaf cN/4, the later mark when it reaches two. The offset is
+  // aligned to the node size, so a node covers leaf x exactly when x and the offset agree
+  // above the node level. These compares replace the carry of the node end.
   assign node_end = offset_q + (PosW'(1) << level);
+  assign above_level = ~((PosW'(1) << level) - PosW'(1));
 
   always_comb begin
     checkpoint = '0;
     for (int unsigned mark = 1; mark <= NumCheckpoints; mark++) begin
       logic [PosW+1:0] boundary;
-      boundary = (PosW + 2)'(code_size) * (PosW + 2)'(mark) >> 2;
-      if ((PosW + 2)'(offset_q) < boundary && boundary <= (PosW + 2)'(node_end)) begin
+      logic [PosW-1:0] last_leaf;
+      boundary  = (PosW + 2)'(code_size) * (PosW + 2)'(mark) >> 2;
+      last_leaf = PosW'(boundary - 1'b1);
+      if (((offset_q ^ last_leaf) & above_level) == '0) begin
         checkpoint = 2'(mark);
       end
     end
   end
 
   // Walk the leaves, one node a cycle
-  assign last_node = node_end >= code_size;
+  assign last_node = ((offset_q ^ (code_size - 1'b1)) & above_level) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,8 +181,10 @@ module cb_plan_tree
       node_q <= '0;
     end else begin
       node_we_q <= busy_q && !start_i;
-      node_addr_q <= count_q[NodeIdxW-1:0];
-      node_q <= '{cls: node_class, level: level, chk: checkpoint};
+      if (busy_q) begin
+        node_addr_q <= count_q[NodeIdxW-1:0];
+        node_q <= '{cls: node_class, level: level, chk: checkpoint};
+      end
     end
   end
 
@@ -195,9 +194,12 @@ module cb_plan_tree
   assign done_o = done_q;
   assign num_nodes_o = count_q;
 
+  `CB_ASSERT(AlignedOffset, busy_q |-> (offset_q & ~above_level) == '0)
+  `CB_ASSERT(LastNodeByEnd, busy_q |-> last_node == (node_end >= code_size))
   `CB_ASSERT(ExactCover, busy_q && last_node |-> node_end == code_size)
   `CB_ASSERT(CountInRange, busy_q |-> count_q < (NodeIdxW + 1)'(MaxNodes))
   `CB_ASSERT(NoStartWhileBusy, start_i |-> !busy_q)
+  `CB_ASSERT(CodeStable, busy_q |-> $stable(info_mask_i) && $stable(n_log2_i))
   `CB_ASSERT(CodeSizeInRange, busy_q |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
   `CB_ASSERT_KNOWN(NodeWriteKnown, node_we_o)
   `CB_ASSERT_KNOWN(DoneKnown, done_o)
