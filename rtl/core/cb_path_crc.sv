@@ -25,13 +25,16 @@ module cb_path_crc
     output logic  [    MaxL-1:0][MaxRntis-1:0] mask_o
 );
 
-  localparam int unsigned CrcIdxW = $clog2(CrcW);
-
   logic [MaxL-1:0][CrcW-1:0] acc_d, acc_q;
   logic [MaxL-1:0] fail_d, fail_q;
   logic [MaxL-1:0][MaxRntis-1:0] mask_d, mask_q;
   logic [CrcW-1:0] start_acc;
   logic [MaxRntis-1:0] start_mask;
+  logic [Lanes-1:0] lane_feeds;
+  logic [Lanes-1:0] lane_parity;
+  logic [Lanes-1:0] lane_rnti;
+  logic [Lanes-1:0][MaxRntis-1:0] rnti_bit;
+  logic [Lanes-1:0][Lanes-1:0] feeds_bit;
 
   // Start value of the 24 leading ones for DCI
   always_comb begin
@@ -52,19 +55,35 @@ module cb_path_crc
     end
   end
 
-  // Apply the info bits of one window in leaf order
+  // Decode each lane of the window, apart from the decisions. A CRC lane holds the one-hot
+  // of its accumulator bit, and the RNTI covers the low 16 bits.
   always_comb begin
-    logic [CrcW-1:0] acc;
-    logic [31:0] acc_wide;
-    logic [CrcIdxW-1:0] crc_bit;
-    logic [CrcIdxW-1:0] acc_bit;
-    logic value;
-    acc = '0;
-    acc_wide = '0;
-    crc_bit = '0;
-    acc_bit = '0;
-    value = 1'b0;
-    acc_d = acc_q;
+    for (int unsigned q = 0; q < Lanes; q++) begin
+      logic parity_only;
+      parity_only = pbch_i || |lane_info_i[q].col[CrcW-1:RntiW];
+      lane_feeds[q] = lane_valid_i[q] && !lane_info_i[q].is_crc;
+      lane_parity[q] = lane_valid_i[q] && lane_info_i[q].is_crc && parity_only;
+      lane_rnti[q] = lane_valid_i[q] && lane_info_i[q].is_crc && !parity_only;
+      for (int unsigned r = 0; r < MaxRntis; r++) begin
+        rnti_bit[q][r] = |(rnti_i[r] & lane_info_i[q].col[RntiW-1:0]);
+      end
+    end
+  end
+
+  // Pick the column bit that each earlier lane adds at a lane's CRC position
+  always_comb begin
+    for (int unsigned q = 0; q < Lanes; q++) begin
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        feeds_bit[q][j] = j < q && lane_feeds[j] && |(lane_info_i[j].col & lane_info_i[q].col);
+      end
+    end
+  end
+
+  // Apply the info bits of one window. Each CRC lane is checked against the accumulator
+  // bit plus the parity of the earlier lanes that feed it, to keep the lanes side by side
+  // and not in a chain.
+  always_comb begin
+    acc_d  = acc_q;
     fail_d = fail_q;
     mask_d = mask_q;
 
@@ -82,34 +101,31 @@ module cb_path_crc
       end
     end else if (update_valid_i) begin
       for (int unsigned p = 0; p < MaxL; p++) begin
-        acc = acc_q[p];
+        logic rnti_seen;
+        rnti_seen = 1'b0;
         for (int unsigned q = 0; q < Lanes; q++) begin
-          value = lane_bit_i[p][q];
-          crc_bit = CrcIdxW'(lane_info_i[q].pos - a_len_i);
-          acc_bit = CrcIdxW'(CrcW - 1) - crc_bit;
-          acc_wide = 32'(acc);
-          if (lane_valid_i[q] && path_active_i[p]) begin
-            if (!lane_info_i[q].is_crc) begin
-              if (value) begin
-                acc = acc ^ lane_info_i[q].col;
-              end
-            end else if (pbch_i || crc_bit < CrcIdxW'(8)) begin
-              if (value != acc_wide[acc_bit]) begin
-                fail_d[p] = 1'b1;
-              end
-            end else begin
+          logic expected;
+          expected = |(acc_q[p] & lane_info_i[q].col) ^ ^(lane_bit_i[p] & feeds_bit[q]);
+          if (path_active_i[p]) begin
+            if (lane_feeds[q] && lane_bit_i[p][q]) begin
+              acc_d[p] = acc_d[p] ^ lane_info_i[q].col;
+            end
+            if (lane_parity[q] && lane_bit_i[p][q] != expected) begin
+              fail_d[p] = 1'b1;
+            end
+            if (lane_rnti[q]) begin
+              rnti_seen = 1'b1;
               for (int unsigned r = 0; r < MaxRntis; r++) begin
-                if (value != (acc_wide[acc_bit] ^ rnti_i[r][acc_bit[3:0]])) begin
+                if (lane_bit_i[p][q] != (expected ^ rnti_bit[q][r])) begin
                   mask_d[p][r] = 1'b0;
                 end
-              end
-              if (mask_d[p] == '0) begin
-                fail_d[p] = 1'b1;
               end
             end
           end
         end
-        acc_d[p] = acc;
+        if (rnti_seen && mask_d[p] == '0) begin
+          fail_d[p] = 1'b1;
+        end
       end
     end
   end
@@ -132,8 +148,18 @@ module cb_path_crc
   assign mask_o = mask_q;
 
 `ifndef CB_ASSERT_OFF
+  logic [Lanes-1:0] crc_lanes;
+  logic [Lanes-1:0] one_hot;
+
+  for (genvar q = 0; q < Lanes; q++) begin : g_lane_check
+    assign crc_lanes[q] = lane_info_i[q].is_crc;
+    assign one_hot[q]   = $onehot(lane_info_i[q].col);
+  end
+
   `CB_ASSERT(crc_one_operation, $onehot0({init_i, fork_valid_i, update_valid_i}))
   `CB_ASSERT(crc_fail_sticky, !init_i && !fork_valid_i |=> ($past(fail_q) & ~fail_q) == '0)
+  `CB_ASSERT(crc_lane_one_hot,
+             update_valid_i |-> (lane_valid_i & crc_lanes) == (lane_valid_i & crc_lanes & one_hot))
   `CB_ASSERT(crc_a_len_range, update_valid_i |-> a_len_i <= 8'(MaxA))
 `endif
 

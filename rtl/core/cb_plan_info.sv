@@ -27,7 +27,9 @@ module cb_plan_info
 
   // Every info bit of a code has K = A' + 24, so payload bit j = Pi(k) of the pattern
   // entry p satisfies A' - 1 - j = 139 - p. The CRC column and the CRC flag therefore
-  // depend on the pattern entry alone, and only pos depends on K. The table is laid
+  // depend on the pattern entry alone, and only pos depends on K. A CRC bit carries the
+  // one-hot of the accumulator bit it is checked against in place of a column, which keeps
+  // A' off the path unit's CRC check. The table is laid
   // out by beat and lane in stream order, padded to a power of two.
   function automatic info_t [BeatSlots-1:0][Lanes-1:0] pattern_beats();
     info_t [BeatSlots-1:0][Lanes-1:0] beats;
@@ -44,6 +46,8 @@ module cb_plan_info
         beats[beat][lane].is_crc = pattern >= MaxA;
         if (pattern < MaxA) begin
           beats[beat][lane].col = cb_rom_pkg::CRC_COL[MaxA-1-pattern];
+        end else begin
+          beats[beat][lane].col = CrcW'(1) << (CrcW - 1 - (pattern - MaxA));
         end
       end
     end

@@ -138,7 +138,8 @@ def plan(a_len, pbch, al_log2):
         if j < a_len:
             info_map.append((0, j, crc_column(a_len - 1 - j)))
         else:
-            info_map.append((1, j, 0))
+            # A CRC bit carries the one-hot of the accumulator bit it is checked against
+            info_map.append((1, j, 1 << (CRC_LENGTH - 1 - (j - a_len))))
     return {
         "a_len": a_len,
         "pbch": int(pbch),
