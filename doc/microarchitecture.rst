@@ -44,10 +44,15 @@ Unit tree
      - ring indices, record bursts on the AXI4 write channels, job-done and threshold events
      - eight 256-bit records in registers
      - 1
+   * - ``cb_core_slice``
+     - ``core/cb_core_slice.sv``
+     - drain states, clock gate, wake acknowledgement, output masks
+     - none
+     - ``NUM_CORES``
    * - ``cb_core``
      - ``core/cb_core.sv``
-     - pair hand-over, front-end and decoder sequencing, result register
-     - one pair descriptor, one result
+     - pair hand-over, front-end and decoder sequencing, kills, result register
+     - one pair descriptor, one result, one aborted result
      - ``NUM_CORES``
    * - ``cb_rrec``
      - ``front/cb_rrec.sv``
@@ -121,7 +126,62 @@ A pair passes through the block in the following steps.
 Register block
 --------------
 
-``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. A write is performed at the earliest in the cycle after both halves are accepted, so ``arready`` stays low while both halves are held, to keep reads behind every accepted write. A read accepted in the same cycle as the second half of a write is performed first, as the interface specification requires. An access whose address bits 1 and 0 are not zero is not performed and gets SLVERR. Command pulses (staging write, doorbell, load, commit, ring reset) leave the block in the cycle the write is performed.
+``cb_csr`` accepts AW and W independently and holds each until both are there. A write is performed in the cycle when both are held and no write response is waiting, so writes are performed one at a time in acceptance order. A doorbell write is held in addition until the scheduler reports its result, and only then is the response raised. A read is performed in the cycle its address is accepted, and the next address is not accepted until the read data has been taken. A write is performed at the earliest in the cycle after both halves are accepted, so ``arready`` stays low while both halves are held, to keep reads behind every accepted write. A read accepted in the same cycle as the second half of a write is performed first, as the interface specification requires. An access whose address bits 1 and 0 are not zero is not performed and gets SLVERR.
+
+Command pulses leave the block in the cycle the write is performed, with their data taken straight from the held write word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - pulse on
+     - data
+   * - ``stage_we_o``
+     - a staging write that gets OKAY
+     - ``stage_word_o``, ``stage_wdata_o`` (bit 31 of ``JOB_DEADLINE`` cleared)
+   * - ``doorbell_o``
+     - a ``DOORBELL`` write with all strobes set
+     - none
+   * - ``abort_o``
+     - an ``ABORT`` write with all strobes set
+     - ``abort_tag_o``, bits 15 to 0 of the write
+   * - ``owed_clear_o``
+     - an ``OWED_CLEAR`` write with all strobes set
+     - none
+   * - ``load_start_o``, ``commit_o``, ``ring_reset_o``
+     - an accepted ``TBL_LOAD``, ``TBL_COMMIT`` or ``RING_SIZE`` write
+     - ``load_set_o``, ``commit_mask_o``
+
+The scheduler answers a doorbell with ``doorbell_done_i`` and a result on ``doorbell_result_i``, which the block copies into ``JOB_STATUS`` bits 2 to 0. Every result other than 1 raises ``DOORBELL_REFUSED`` and the SLVERR response, and sets one ``ERR_DETAIL`` bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - meaning
+     - ``ERR_DETAIL`` bit
+   * - 1
+     - accepted
+     - none
+   * - 2
+     - queue full
+     - 5
+   * - 3
+     - header out of range
+     - 6
+   * - 4
+     - job tag live
+     - 9
+   * - 5
+     - fill tag owed
+     - 10
+   * - 6
+     - staging write rejected
+     - 8
+
+``doorbell_stage_err_o`` is set by any write into the staging window that gets SLVERR, including a partial or misaligned one. It is cleared when a doorbell result comes back, accepted or refused, and not when the doorbell is performed. Because no write is performed while a doorbell waits, the level is stable over the whole check, and the scheduler may sample it in any cycle of it. A ``DOORBELL`` write with a partial strobe is not a doorbell and leaves the level set.
+
+``CORE_STATUS`` is built from ``core_busy_i`` and ``core_state_i`` without a register stage. Bits 11 to 8 decode the offline state (2) of each core, and bits 23 to 16 carry the raw states. ``STATUS`` bit 11 is ``owed_nonempty_i``. ``CORE_ONLINE`` resets to ``NUM_CORES`` ones and drives ``core_online_o`` directly.
 
 LLR ingest
 ----------
@@ -149,30 +209,47 @@ The store port gives an image beat priority over core reads, and grants core rea
 Record writer
 -------------
 
-``cb_out`` buffers up to eight records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. The burst size is the smallest of the buffered records, the records up to the first job end, the ring space below ``RING_RD``, the records to the end of the ring and the records to the next 4 KB boundary. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
+``cb_out`` buffers up to eight records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. The burst size is the smallest of the buffered records, the records up to the first job end, the free ring entries (``2^RING_SIZE`` less the issue index minus ``RING_RD``), the records to the end of the ring and the records to the next 4 KB boundary. Because the free entries are one term of that minimum, a burst is shortened to the space that is left rather than waiting for room for all buffered records, so a ring with one free entry always takes the next record and the unread count can reach ``RING_THRESH``. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
 
 Decoder core
 ------------
 
 A core holds one pair in its front end and one in its decoder. The front end, the plan, the channel memory and the table copy have an active half, read by the decoder, and an idle half, written for the next pair. The ``swap`` pulse exchanges them. A no-table pair swaps as well, so that its plan leaves the idle half, but it goes straight to the result register. The result register is released by the reorder buffer in the cycle it is valid, and the same handshake returns the pair's snapshot to the reference counts.
 
+Kill
+   ``kill_mask_i`` holds one bit per reorder index, and the core compares it with the reorder index of its front-end pair and of its decoder pair. Both compares are registered, so a kill takes effect one cycle after its bit rises. A pair whose result is already in the result register keeps it, and so does a decode that finishes in the cycle the registered kill arrives.
+
+   A killed decoder pair ends through ``abort_i`` of the sequencer, which leaves the walk the same way an early stop does (``StDone``, payload cleared, operations, forks and sorts dropped) but reports status aborted with metric 0. The result then takes the normal path, with set 0 and the cycle count reached so far.
+
+   A killed front-end pair stops its gather and table requests at once. ``cb_rrec`` counts the gather reads it was granted, drops their responses as they arrive and, if the gather was still open, signals ``gather_done_o`` once the last of them is back. ``cb_quant`` waits for its table reads and row reads in the same way and returns to ``StIdle`` without a done. The pair then retires into a second result register beside the first, which carries the aborted status, the reorder index and the generation, so that a long decode of the other pair never holds it back. Whichever register is offered first stays on the port until it is taken, and the release of the snapshot goes with it as usual. The channel and table-copy halves written by the killed pair are idle halves. The table-copy tag is valid only once all 56 rows have arrived, so a partial copy is fetched again by the next pair.
+
+   ``cb_plan`` cannot stop a build, so a plan requested by a killed pair is finished and then dropped with ``drop_i`` (``StReady`` back to ``StFree`` without a swap). The front end takes the next pair as soon as the killed one retires, and its plan request waits until the drop. A request that the plan never took is withdrawn instead.
+
+Drain and clock gate
+   ``cb_core_slice`` wraps ``cb_core`` with the drain state machine (``StOnline``, ``StDraining``, ``StOffline``, ``StWaking``, in the encoding of ``CORE_STATUS``) and a ``cb_clock_gate`` on ``clk_i``. The core runs on the gated clock. Pairs reach it only while the state is online, and ``pair_ready_o`` is low in every other state. A draining core closes its gate only in a cycle in which it holds no pair and its request, gather-done, result and release outputs are all low, because a gate closed during a hand-over would freeze the handshake with its valid high. While offline or waking, the outputs and the kill mask are masked. A wake-up opens the gate at once, and the core becomes online only when ``wake_ack_q``, a register on the gated clock that samples the waking state, has seen a clock edge. Waking therefore takes two cycles, and a bit cleared meanwhile is acted on after the core is back online.
+
 Rate recovery
    ``cb_rrec`` issues one gather request a cycle while granted. Each returned beat is registered, then its up to 16 LLRs are rotated into the 16 lanes of the d-domain store (32 rows of 16 values, which a beat touches in at most two rows), the old values are read, and the sums are written in the next cycle. Two consecutive beats never touch the same value because N is at least 32, so the write of one beat overlaps the read of the next. Positions that no LLR reached read as 0 (puncturing) or +511 (shortening). The readout returns one row of 32 values in the d domain a cycle, selected from the store by a constant table per N and row that is built at elaboration from the sub-block pattern.
 
 Set choice and quantizer
-   ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level. In ``StPrepare`` the 56 table rows are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished.
+   ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level. In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. The reserved beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it.
 
 Code plan
-   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries.
+   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
 
 PE array
-   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) looks up the 3-bit f magnitude and both g entries of the stage's tables for each of its 32 PEs and picks the g entry late by the sign agreement, then clamps to 3 in 3-bit mode. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
+   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) looks up the 3-bit f magnitude and both g entries of the depth's tables for each of its 32 PEs and picks the g entry late by the sign agreement, then clamps to 3 in 3-bit mode. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
+
+Table copy
+   ``cb_pe_tcopy`` keeps two halves, each with the mode flag (3-bit indices), the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The quantizer thresholds stay in ``cb_quant``. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.
 
 Index memory and lazy copy
    ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
 
 Sequencer
    ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the two half-lane penalty sums of ``cb_path_pen``, added beside the base metric, and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
+
+   The penalty and order units read one metric table, a register in ``cb_path`` that is loaded with the table of the node's depth n - λ one cycle after the node is read from the plan, with the 3-bit clamp folded in. This is the same timing as the lane masks, so the table is in place when the node's first indices arrive, and it cannot change before the node commits. The three thresholds of the pair's code class are registered the same way, from the class of the active plan half, and change only at a swap.
 
 Sorter
    ``cb_path_sort`` keeps the L best of 16 candidates. The candidate sums are added in front of its first register. Stage 1 compares every pair of candidates, with ties going to the lower index (the order of 2p + b). Stage 2 counts each candidate's rank and places rank s into slot s. The kept list appears two cycles after the candidates. An assertion checks every output against the candidates it came from.
@@ -181,7 +258,7 @@ Partial sums, decoded bits and CRC
    ``cb_path_psum`` keeps one copy of the left partial sums of levels 0 to 7 per path with a pointer per path and level, and forms the partial-sum input of a g chunk from the last node's decisions and the stored levels. ``cb_path_mem`` keeps the decoded info bits of each path in 22 segments of 8 bits with a pointer per path and segment. ``cb_path_crc`` keeps a 24-bit accumulator, a fail flag and an 8-bit RNTI mask per path. All three copy their parents' state (or pointers) on a fork, in the same cycle as the index memory.
 
 Post-decision checks
-   After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. Two stages behind the last window it samples the best metrics and checks for an early stop (every path failed, or the best metric above the checkpoint threshold). The walk and the check overlap the operations of the next node. The sequencer waits only for the walk before its next fork or commit, and an early stop ends the decode whatever was forked since. The checks are skipped after the last node.
+   After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. Two stages behind the last window it samples the best metrics and checks for an early stop (every path failed, or the best metric above the checkpoint threshold of the pair's code class). The walk and the check overlap the operations of the next node. The sequencer waits only for the walk before its next fork or commit, and an early stop ends the decode whatever was forked since. The checks are skipped after the last node.
 
 Rank and result
    After the last node the sequencer picks the best passing path, or the best path when none passes, with a tree of comparisons that gives ties to the lower slot. It then reads the winner's decoded bits one segment of 8 a cycle into the payload register and names the lowest RNTI left in its mask. The cycle count runs from the first operation to the result.
@@ -191,7 +268,7 @@ Reset and clock
 
 ``rst_ni`` is asserted asynchronously and released through ``cb_reset_sync``, two flip-flops on ``clk_i``, and the synchronized reset goes to every unit. Every control register has an asynchronous reset, while memories and data registers that are qualified by a reset valid bit have none. After the release, ``cb_csr`` raises its ready signals one cycle later and ``cb_llr_in`` raises ``tready`` one cycle later, and ``cb_tbl`` and ``cb_out`` start no transfer until they are asked to. The SDC declares ``rst_ni`` a false path, because it feeds only the synchronizer.
 
-The block has one clock and no gated clocks. The clock-gate wrapper ``cb_clock_gate`` exists in ``rtl/common`` but is not instantiated.
+The block has one clock. Each core slice gates it for its own core through ``cb_clock_gate``, whose synthesis view is the ASAP7 clock-gate cell. A reset opens every gate, and the drain state and the gate enable are registers on the free clock. The test enable of the gate is tied low.
 
 Timing and area
 ---------------
