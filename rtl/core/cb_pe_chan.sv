@@ -27,8 +27,7 @@ module cb_pe_chan
   row_t                            first_row;
   row_t                            a_row;
   row_t                            b_row;
-  logic [        3:0]              b_offset;
-  logic [        3:0]              b_addr;
+  row_t [LogMaxN-6:0]              size_rows;
 
   // Write the idle half
   always_ff @(posedge clk_i) begin
@@ -40,19 +39,22 @@ module cb_pe_chan
   assign active_rows = mem_q[active_half_i];
   assign first_row   = active_rows[0];
 
-  // Locate the second half of the code block
+  // Read the second-half row of every code size, then pick one by the code size. This
+  // keeps the code size, which follows the plan swap, behind the row select.
+  for (genvar log2 = 6; log2 <= LogMaxN; log2++) begin : g_second_half
+    assign size_rows[log2-6] = active_rows[4'(1<<(log2-6))|chunk_i];
+  end
+
   always_comb begin
-    b_offset = '0;
+    b_row = active_rows[chunk_i];
     for (int unsigned log2 = 6; log2 <= LogMaxN; log2++) begin
       if (n_log2_i == 4'(log2)) begin
-        b_offset = 4'(1 << (log2 - 6));
+        b_row = size_rows[log2-6];
       end
     end
   end
 
-  assign b_addr = b_offset | chunk_i;
-  assign a_row  = active_rows[chunk_i];
-  assign b_row  = active_rows[b_addr];
+  assign a_row = active_rows[chunk_i];
 
   // Split a 32-entry code block into its halves
   always_comb begin
