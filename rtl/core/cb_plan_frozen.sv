@@ -55,13 +55,13 @@ module cb_plan_frozen
   logic [MaxN-1:0] mask_q;
   logic done_q;
 
-  logic [PosW-1:0] code_size;
-  logic [LimitW-1:0] coded_size;
+  logic [PosW-1:0] code_size_d, code_size_q;
+  logic [LimitW-1:0] coded_size_d, coded_size_q;
   logic [LimitW-1:0] code_size_x3;
-  logic [3:0] block_shift;
-  logic [LogMaxN-1:0] offset_mask;
-  logic [LimitW-1:0] punctured;
-  logic [LimitW-1:0] low_limit;
+  logic [3:0] block_shift_d, block_shift_q;
+  logic [LogMaxN-1:0] offset_mask_d, offset_mask_q;
+  logic [LimitW-1:0] punctured_d, punctured_q;
+  logic [LimitW-1:0] low_limit_d, low_limit_q;
   logic last_beat;
   logic [Lanes-1:0] eligible;
   logic [Lanes-1:0] take;
@@ -69,19 +69,39 @@ module cb_plan_frozen
   logic [LaneCountW-1:0] taken;
 
   // Code lengths and pre-freezing limits of 3GPP TS 38.212, 5.3.1.2
-  assign code_size = PosW'(1) << n_log2_i;
-  assign coded_size = LimitW'(CodedPerCce) << al_log2_i;
-  assign code_size_x3 = LimitW'(code_size) * LimitW'(3);
-  assign block_shift = n_log2_i - 4'(BlockW);
-  assign offset_mask = LogMaxN'((code_size >> BlockW) - PosW'(1));
-  assign punctured = LimitW'(code_size) - coded_size;
+  assign code_size_d   = PosW'(1) << n_log2_i;
+  assign coded_size_d  = LimitW'(CodedPerCce) << al_log2_i;
+  assign code_size_x3  = LimitW'(code_size_d) * LimitW'(3);
+  assign block_shift_d = n_log2_i - 4'(BlockW);
+  assign offset_mask_d = LogMaxN'((code_size_d >> BlockW) - PosW'(1));
+  assign punctured_d   = LimitW'(code_size_d) - coded_size_d;
 
   // Only used while puncturing, where E < N and both terms stay positive
   always_comb begin
-    if (coded_size << 2 >= code_size_x3) begin
-      low_limit = (code_size_x3 >> 2) - (coded_size >> 1);
+    if (coded_size_d << 2 >= code_size_x3) begin
+      low_limit_d = (code_size_x3 >> 2) - (coded_size_d >> 1);
     end else begin
-      low_limit = ((LimitW'(code_size) * LimitW'(9)) >> 4) - (coded_size >> 2);
+      low_limit_d = ((LimitW'(code_size_d) * LimitW'(9)) >> 4) - (coded_size_d >> 2);
+    end
+  end
+
+  // Register the limits, which hold still from the request on. This keeps the multiply and
+  // the subtractions off the eligibility check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_size_q   <= '0;
+      coded_size_q  <= '0;
+      block_shift_q <= '0;
+      offset_mask_q <= '0;
+      punctured_q   <= '0;
+      low_limit_q   <= '0;
+    end else begin
+      code_size_q   <= code_size_d;
+      coded_size_q  <= coded_size_d;
+      block_shift_q <= block_shift_d;
+      offset_mask_q <= offset_mask_d;
+      punctured_q   <= punctured_d;
+      low_limit_q   <= low_limit_d;
     end
   end
 
@@ -130,20 +150,20 @@ module cb_plan_frozen
     logic prefrozen;
 
     // Map u index J(n) back to n, the position it is sent at
-    assign block = BlockW'(fetch_index_q[lane] >> block_shift);
-    assign coded_position = (LimitW'(SubblockInverse[block]) << block_shift)
-        | LimitW'(LogMaxN'(fetch_index_q[lane]) & offset_mask);
+    assign block = BlockW'(fetch_index_q[lane] >> block_shift_q);
+    assign coded_position = (LimitW'(SubblockInverse[block]) << block_shift_q)
+        | LimitW'(LogMaxN'(fetch_index_q[lane]) & offset_mask_q);
 
     always_comb begin
       unique case (rm_mode_i)
         RM_PUNCTURE:
-        prefrozen = coded_position < punctured || LimitW'(fetch_index_q[lane]) < low_limit;
-        RM_SHORTEN: prefrozen = coded_position >= coded_size;
+        prefrozen = coded_position < punctured_q || LimitW'(fetch_index_q[lane]) < low_limit_q;
+        RM_SHORTEN: prefrozen = coded_position >= coded_size_q;
         default: prefrozen = 1'b0;
       endcase
     end
 
-    assign eligible[lane] = fetch_index_q[lane] < RankW'(code_size) && !prefrozen;
+    assign eligible[lane] = fetch_index_q[lane] < RankW'(code_size_q) && !prefrozen;
   end
 
   // Count the eligible lanes ahead of each lane
@@ -217,6 +237,7 @@ module cb_plan_frozen
 
   `CB_ASSERT_INIT(LanesDivideRanks, (NumRanks % Lanes) == 0 && Lanes >= 1)
   `CB_ASSERT(CodeSizeInRange, busy_q |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
+  `CB_ASSERT(LimitsStable, fetch_valid_q |-> $stable({n_log2_i, al_log2_i}))
   `CB_ASSERT(KFound, done_o |-> remaining_q == '0)
   `CB_ASSERT(NoStartWhileBusy, start_i |-> !busy_q || done_q)
   `CB_ASSERT_KNOWN(DoneKnown, done_o)
