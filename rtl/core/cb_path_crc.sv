@@ -83,7 +83,11 @@ module cb_path_crc
   // bit plus the parity of the earlier lanes that feed it, to keep the lanes side by side
   // and not in a chain.
   always_comb begin
-    acc_d  = acc_q;
+    logic rnti_seen;
+    logic expected;
+    rnti_seen = 1'b0;
+    expected = 1'b0;
+    acc_d = acc_q;
     fail_d = fail_q;
     mask_d = mask_q;
 
@@ -101,10 +105,8 @@ module cb_path_crc
       end
     end else if (update_valid_i) begin
       for (int unsigned p = 0; p < MaxL; p++) begin
-        logic rnti_seen;
         rnti_seen = 1'b0;
         for (int unsigned q = 0; q < Lanes; q++) begin
-          logic expected;
           expected = |(acc_q[p] & lane_info_i[q].col) ^ ^(lane_bit_i[p] & feeds_bit[q]);
           if (path_active_i[p]) begin
             if (lane_feeds[q] && lane_bit_i[p][q]) begin
