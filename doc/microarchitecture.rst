@@ -235,7 +235,7 @@ Set choice and quantizer
    ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level. In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. The reserved beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it.
 
 Code plan
-   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
+   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. The size and class of the largest terminal node that starts at each leaf position are worked out from the info mask, and the sizes are registered before the walk begins, so each step of the walk only selects the size at its offset and adds it. The checkpoint marks and the last node are found by comparing the offset with the marked leaf above the node level, which needs no carry. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
 
 PE array
    ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) looks up the 3-bit f magnitude and both g entries of the depth's tables for each of its 32 PEs and picks the g entry late by the sign agreement, then clamps to 3 in 3-bit mode. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
@@ -255,7 +255,7 @@ Sorter
    ``cb_path_sort`` keeps the L best of 16 candidates. The candidate sums are added in front of its first register. Stage 1 compares every pair of candidates, with ties going to the lower index (the order of 2p + b). Stage 2 counts each candidate's rank and places rank s into slot s. The kept list appears two cycles after the candidates. An assertion checks every output against the candidates it came from.
 
 Partial sums, decoded bits and CRC
-   ``cb_path_psum`` keeps one copy of the left partial sums of levels 0 to 7 per path with a pointer per path and level, and forms the partial-sum input of a g chunk from the last node's decisions and the stored levels. ``cb_path_mem`` keeps the decoded info bits of each path in 22 segments of 8 bits with a pointer per path and segment. ``cb_path_crc`` keeps a 24-bit accumulator, a fail flag and an 8-bit RNTI mask per path. All three copy their parents' state (or pointers) on a fork, in the same cycle as the index memory.
+   ``cb_path_psum`` keeps one copy of the left partial sums of levels 0 to 7 per path with a pointer per path and level, and forms the partial-sum input of a g chunk from the last node's decisions and the stored levels. ``cb_path_mem`` keeps the decoded info bits of each path in 22 segments of 8 bits with a pointer per path and segment. ``cb_path_crc`` keeps a 24-bit accumulator, a fail flag and an 8-bit RNTI mask per path. In the info map, a CRC bit holds the one-hot of the accumulator bit it is checked against in place of a CRC column. The CRC bits of a window are checked side by side, each against its accumulator bit and the parity of the earlier info bits of the window that feed that bit. All three copy their parents' state (or pointers) on a fork, in the same cycle as the index memory.
 
 Post-decision checks
    After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. Two stages behind the last window it samples the best metrics and checks for an early stop (every path failed, or the best metric above the checkpoint threshold of the pair's code class). The walk and the check overlap the operations of the next node. The sequencer waits only for the walk before its next fork or commit, and an early stop ends the decode whatever was forked since. The checks are skipped after the last node.
