@@ -86,7 +86,7 @@ Each sequence also has a class phase. It decodes 21 pairs of all nine code class
 Top-level testbench
 -------------------
 
-``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Its parameters ``NUM_CORES``, ``SLOT_UNITS`` and ``ROB_ENTRIES`` select the build, and each target passes those of the small or the large build from the build list of the Makefile. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator.
+``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Its parameters ``NUM_CORES``, ``SLOT_UNITS`` and ``ROB_ENTRIES`` select the build, and each target passes those of the small or the large build from the build list of the Makefile. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A register read or a record beat with an unknown bit fails. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator.
 
 .. list-table::
    :header-rows: 1
@@ -109,6 +109,20 @@ Top-level testbench
      - random jobs, fills, ring sizes and thresholds with backpressure everywhere
    * - ``throughput``, ``throughput16``
      - 64 full decodes a core (N = 512, K = 164, L = 8) at level 4 or 16, checked against 110,000 cycles from the doorbell to the last write response and against 1,500 decoder cycles
+   * - ``stop_fill``, ``ring_space``
+     - ``STATUS.IDLE`` held at 0 under ``CTRL.STOP`` until a paused fill's tlast is taken, and a ring of 16 with ``RING_THRESH`` 12 that completes a 17-pair job only if a burst is shortened to the free entries
+   * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
+     - abort of a queued job, of the active job in its gather, its decode and after its last dispatch, aborts swept across the doorbell and the fill's tlast, waiting records kept under write backpressure, and a deadline expiring after the queue entry was reused. The last record of an aborted job must be written within 8 + 32 + S + 6R cycles of the abort on a fast write channel, where S is the number of skipped records and R the number not yet written
+   * - ``scoreboard``
+     - the aborted and skipped record checks on crafted records, which must accept every allowed record and reject each broken rule
+   * - ``regs_abort``, ``owed``, ``tag_reuse``, ``refusal_order``
+     - access rules of ``ABORT``, ``OWED_CLEAR`` and ``CORE_STATUS``, owed fills, refusals with results 4, 5 and 6 in the specified order, ``OWED_CLEAR`` and eviction of the oldest owed claim
+   * - ``drain``, ``drain_abort``, ``reset_abort``
+     - drain of one and of every core under traffic, the online bit changed around the drain, a deadline with every core offline, abort with drain, and reset during a drain and an abort
+
+For a job with a deadline or an abort, each record must equal the model's, or be aborted with the model's pair identity, A' and generation and the fixed fields that the interface specification gives, or be skipped with those fixed fields. Skipped records must close their job. Every other job must match the model exactly. ``IRQ_STATUS.ABORTED`` must be set exactly when an aborted or skipped record was written since it was cleared.
+
+Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
 
 The tests run in the following sets.
 
@@ -121,12 +135,20 @@ The tests run in the following sets.
      - in ``make ci``
    * - ``top-test``
      - small
-     - every test above but ``throughput16``, in two runs of 11 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - every test above but ``throughput16``, ``ring_space`` and those of the two abort sets, in two runs of 14 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
      - yes
    * - ``top-large-test``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``
      - yes
+   * - ``top-abort-test``
+     - small
+     - ``regs_abort``, ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, one simulator run each
+     - no, because the design does not have these features yet
+   * - ``top-large-abort-test``
+     - large
+     - ``abort_sweep``, ``deadline_reuse``, ``abort_active``, ``abort_queued``, ``drain``, ``drain_abort``, one simulator run each
+     - no, as above
    * - ``top-large-throughput``
      - large
      - ``throughput`` and ``throughput16``, 256 decodes each, about two CPU minutes
@@ -182,15 +204,16 @@ List sorter
    For any candidates and any list size L from 1 to the number of paths, two cycles later the sorter keeps min(L, valid candidates) slots. Each kept slot names a distinct valid candidate with its own metric, the slots are in strictly increasing order of (metric, 2p + b), and no dropped valid candidate goes ahead of a kept one. Together these fix the output.
 
 Reorder buffer
-   Cores return one result to each live entry, in any order and from two cores in the same cycle. Every record leaves in allocation order with the context and result of its own allocation, is never offered before its result has arrived, and is offered in the cycle after its result arrives once it is the oldest. It leaves in any cycle in which ``rec_ready_i`` is high. A refused record stays offered and unchanged, ``free_o``, ``pending_o`` and ``waiting_o`` agree with the harness's shadow queue, and an allocation never lands on a live entry.
+   The harness allocates pairs in job and pair order, as the scheduler does. Jobs may carry deadlines and may be aborted in any cycle, also in the cycle of an allocation or of a result hand-over, and every pair of a job that has expired is allocated as skipped. Cores return one result to each live entry, in any order and from two cores in the same cycle, and may return status aborted once the entry's job has expired. Every record leaves in job and pair order with the context and result of its own allocation, so none is lost or duplicated and each pair yields exactly one record. The skipped records of a job are the tail of its records, and a result that arrived before the expiry, or in its cycle, leaves unchanged. ``kill_mask_o`` is set only for allocated entries of an expired job that wait for their result, from the cycle after the expiry until the result arrives. A record is never offered before its result has arrived and is offered in the cycle after its result arrives once it is the oldest. It leaves in any cycle in which ``rec_ready_i`` is high. A refused record stays offered and unchanged, also across an expiry, ``free_o``, ``pending_o``, ``waiting_o`` and ``probe_hit_o`` agree with the harness's shadow queue, and an allocation never lands on a live entry.
 
 Table store reference counts
-   The harness holds each snapshot taken at ``snap_take_i`` until a core releases it. Every bank's reference count equals the number of held snapshots that map the bank, a load never takes a bank that is mapped or held, and the store is never written in such a bank. Image reads are answered by a slave model with free data, response and timing.
+   The harness holds each snapshot taken at ``snap_take_i`` until a core releases it. A held pair can be ended in any cycle, as a kill ends it, and is then released once like a finished pair, also in the cycle of a take, a commit or another release. Every bank's reference count equals the number of held snapshots that map the bank, the free-bank flag is set exactly when a bank is unmapped, not staged and held by no snapshot, a load never takes a bank that is mapped or held, and the store is never written in such a bank. Image reads are answered by a slave model with free data, response and timing.
 
 The harnesses also carry invariants on the unit's internal state (``fv_inv_*``), which are proved along with the rest. The proofs leave out the following:
 
 * The sorter at 8 paths, the size of the shipped decoder, because its proof did not finish within 20 minutes. It is covered by the harness simulation ``test-fv-sort-8``.
-* The reorder buffer at more than 2 cores and 4 entries, and aborts and core drains, which are not built. The harness simulation also runs at 4 cores and 16 entries.
+* The reorder buffer at more than 2 cores and 4 entries. The harness simulation also runs at 4 cores and 16 entries.
+* The scheduler's side of an expiry. The harness skips every later pair of an expired job by itself, as the scheduler must, so that the scheduler does this is left to its own testbench. That a core ends a killed pair within 32 cycles and releases its snapshot exactly once is not proved either, because no core is in the harnesses.
 * Table store counts above 3, because at most 3 snapshots are in flight. The 6-bit counts overflow only past 63 references.
 * The table store contents, because the RAM macros are replaced by a model with free read data, and more than 2 cores.
 
@@ -490,7 +513,7 @@ The time outside the decoder is 7 cycles a pair on each core in the small build,
 
 ``make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`` gave no false alarm for the floating-point decoder on any of the six codes and at most one for the bit-exact model (3-bit sets at level 8, A = 12), so the ratio that the target names is undefined at that count.
 
-The proofs gave the following run times with ``make -j4 formal`` on an 8-core machine. ``sort-paths2`` took 1 s, ``sort-paths4`` 21 s, ``rob-prove`` 228 s and ``tbl-prove`` 186 s, and the three cover runs reached a full sorted list with a tie, a full reorder buffer that wraps, a load started with every snapshot slot held, and two releases in the cycle of a take.
+The proofs gave the following run times with ``make -j2 formal`` on an 8-core machine shared with other jobs. ``sort-paths2`` took 5 s, ``sort-paths4`` 58 s, ``rob-prove`` 467 s and ``tbl-prove`` 548 s, all proved by k-induction, and the three cover runs reached every cover statement. The reorder buffer and table store proofs include aborts, skipped pairs and ended pairs.
 
 Runs after the last timing changes
 ----------------------------------
@@ -522,7 +545,7 @@ The coverage, mutant and large-build throughput figures above were measured befo
 Not yet verified
 ----------------
 
-* Job abort and slot deadlines are not built, and nothing drives the core drain yet. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, the aborted and skipped statuses never occur at the top level, and the reorder buffer proof leaves them out. For the same reason mutant m15 survives.
+* Job abort and slot deadlines are not built, and nothing drives the core drain yet. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, and the aborted and skipped statuses never occur at the top level. For the same reason mutant m15 survives. The reorder buffer and table store proofs take aborts, skips and ended pairs at their ports, see Formal proofs.
 * The kill inside a core and the drain and clock gate of a core slice are tested only in the core testbench. Until ``cb_top`` instantiates ``cb_core_slice`` and drives its kill mask and online bit, the top-level tests run neither, and the kill mask of ``cb_core`` is left open there (it defaults to no kill). The gated clock has been simulated only with the behavioural model of ``cb_clock_gate``, and no synthesis, timing or equivalence run covers the gate cell.
 * The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.

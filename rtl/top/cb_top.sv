@@ -75,6 +75,9 @@ module cb_top
   logic                                               rec_pending;
   logic          [    NUM_CORES-1:0]                  core_busy;
   logic          [    NUM_CORES-1:0]                  core_online;
+  logic          [    NUM_CORES-1:0][            1:0] core_state;
+  logic                                               owed_clear;
+  logic                                               doorbell_stage_err;
   logic                                               abort;
   logic          [      JobTagW-1:0]                  abort_tag;
 
@@ -85,7 +88,7 @@ module cb_top
   logic                                               queue_full;
   logic                                               doorbell;
   logic                                               doorbell_done;
-  logic          [              1:0]                  doorbell_result;
+  logic          [              2:0]                  doorbell_result;
   logic          [              7:0]                  doorbell_pairs_m1;
   logic          [              2:0]                  queue_count;
 
@@ -104,6 +107,16 @@ module cb_top
   logic                                               err_overflow;
   logic                                               err_partial;
   logic                                               err_orphan;
+  logic                                               claim_valid;
+  logic          [     FillTagW-1:0]                  claim_tag;
+  logic          [  ClaimCountW-1:0]                  claim_ahead;
+  logic          [    QueueIdxW-1:0]                  claim_pos;
+  logic          [   QueueDepth-1:0]                  claim_behind;
+  logic          [    OwedDepth-1:0]                  owed_valid;
+  logic          [    OwedDepth-1:0][   FillTagW-1:0] owed_tag;
+  logic          [MaxRobEntries-1:0]                  kill_mask;
+  logic                                               owed_nonempty;
+  logic                                               evt_aborted;
 
   // Table store
   logic          [    AxiAddrW-1:10]                  load_addr;
@@ -179,69 +192,73 @@ module cb_top
       .SlotUnits (SLOT_UNITS),
       .RobEntries(ROB_ENTRIES)
   ) u_csr (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .s_axil_awvalid_i   (s_axil_awvalid),
-      .s_axil_awready_o   (s_axil_awready),
-      .s_axil_awaddr_i    (s_axil_awaddr),
-      .s_axil_wvalid_i    (s_axil_wvalid),
-      .s_axil_wready_o    (s_axil_wready),
-      .s_axil_wdata_i     (s_axil_wdata),
-      .s_axil_wstrb_i     (s_axil_wstrb),
-      .s_axil_bvalid_o    (s_axil_bvalid),
-      .s_axil_bready_i    (s_axil_bready),
-      .s_axil_bresp_o     (s_axil_bresp),
-      .s_axil_arvalid_i   (s_axil_arvalid),
-      .s_axil_arready_o   (s_axil_arready),
-      .s_axil_araddr_i    (s_axil_araddr),
-      .s_axil_rvalid_o    (s_axil_rvalid),
-      .s_axil_rready_i    (s_axil_rready),
-      .s_axil_rdata_o     (s_axil_rdata),
-      .s_axil_rresp_o     (s_axil_rresp),
-      .stop_o             (stop),
-      .idle_i             (!fill_active && !dma_active && !out_busy),
-      .queue_count_i      (queue_count),
-      .queue_full_i       (queue_full),
-      .core_busy_i        (core_busy),
-      .rec_pending_i      (rec_pending || out_busy),
-      .core_online_o      (core_online),
-      .abort_o            (abort),
-      .abort_tag_o        (abort_tag),
-      .stage_we_o         (stage_we),
-      .stage_word_o       (stage_word),
-      .stage_wdata_o      (stage_wdata),
-      .doorbell_o         (doorbell),
-      .doorbell_done_i    (doorbell_done),
-      .doorbell_result_i  (doorbell_result),
-      .doorbell_pairs_m1_i(doorbell_pairs_m1),
-      .ring_base_o        (ring_base),
-      .ring_size_log2_o   (ring_size_log2),
-      .ring_rd_o          (ring_rd),
-      .ring_reset_o       (ring_reset),
-      .ring_thresh_o      (ring_thresh),
-      .ring_wr_i          (ring_wr),
-      .load_addr_o        (load_addr),
-      .load_set_o         (load_set),
-      .load_start_o       (load_start),
-      .load_nobank_o      (load_nobank),
-      .load_busy_i        (load_busy),
-      .load_bank_free_i   (load_bank_free),
-      .tbl_status_i       (tbl_status),
-      .commit_o           (commit),
-      .commit_mask_o      (commit_mask),
-      .boundary_shadow_o  (boundary_shadow),
-      .snap_i             (snap),
-      .evt_job_done_i     (evt_job_done),
-      .ring_thresh_hit_i  (ring_thresh_hit),
-      .evt_overflow_i     (err_overflow),
-      .evt_partial_i      (err_partial),
-      .evt_orphan_i       (err_orphan),
-      .evt_loaded_i       (evt_loaded),
-      .evt_read_err_i     (evt_read_err),
-      .evt_crc_err_i      (evt_crc_err),
-      .evt_write_err_i    (evt_write_err),
-      .evt_aborted_i      (1'b0),
-      .irq_o              (irq_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .s_axil_awvalid_i    (s_axil_awvalid),
+      .s_axil_awready_o    (s_axil_awready),
+      .s_axil_awaddr_i     (s_axil_awaddr),
+      .s_axil_wvalid_i     (s_axil_wvalid),
+      .s_axil_wready_o     (s_axil_wready),
+      .s_axil_wdata_i      (s_axil_wdata),
+      .s_axil_wstrb_i      (s_axil_wstrb),
+      .s_axil_bvalid_o     (s_axil_bvalid),
+      .s_axil_bready_i     (s_axil_bready),
+      .s_axil_bresp_o      (s_axil_bresp),
+      .s_axil_arvalid_i    (s_axil_arvalid),
+      .s_axil_arready_o    (s_axil_arready),
+      .s_axil_araddr_i     (s_axil_araddr),
+      .s_axil_rvalid_o     (s_axil_rvalid),
+      .s_axil_rready_i     (s_axil_rready),
+      .s_axil_rdata_o      (s_axil_rdata),
+      .s_axil_rresp_o      (s_axil_rresp),
+      .stop_o              (stop),
+      .idle_i              (!fill_active && !dma_active && !out_busy),
+      .queue_count_i       (queue_count),
+      .queue_full_i        (queue_full),
+      .core_busy_i         (core_busy),
+      .core_state_i        (core_state),
+      .rec_pending_i       (rec_pending || out_busy),
+      .owed_nonempty_i     (owed_nonempty),
+      .core_online_o       (core_online),
+      .abort_o             (abort),
+      .abort_tag_o         (abort_tag),
+      .owed_clear_o        (owed_clear),
+      .stage_we_o          (stage_we),
+      .stage_word_o        (stage_word),
+      .stage_wdata_o       (stage_wdata),
+      .doorbell_o          (doorbell),
+      .doorbell_stage_err_o(doorbell_stage_err),
+      .doorbell_done_i     (doorbell_done),
+      .doorbell_result_i   (doorbell_result),
+      .doorbell_pairs_m1_i (doorbell_pairs_m1),
+      .ring_base_o         (ring_base),
+      .ring_size_log2_o    (ring_size_log2),
+      .ring_rd_o           (ring_rd),
+      .ring_reset_o        (ring_reset),
+      .ring_thresh_o       (ring_thresh),
+      .ring_wr_i           (ring_wr),
+      .load_addr_o         (load_addr),
+      .load_set_o          (load_set),
+      .load_start_o        (load_start),
+      .load_nobank_o       (load_nobank),
+      .load_busy_i         (load_busy),
+      .load_bank_free_i    (load_bank_free),
+      .tbl_status_i        (tbl_status),
+      .commit_o            (commit),
+      .commit_mask_o       (commit_mask),
+      .boundary_shadow_o   (boundary_shadow),
+      .snap_i              (snap),
+      .evt_job_done_i      (evt_job_done),
+      .ring_thresh_hit_i   (ring_thresh_hit),
+      .evt_overflow_i      (err_overflow),
+      .evt_partial_i       (err_partial),
+      .evt_orphan_i        (err_orphan),
+      .evt_loaded_i        (evt_loaded),
+      .evt_read_err_i      (evt_read_err),
+      .evt_crc_err_i       (evt_crc_err),
+      .evt_write_err_i     (evt_write_err),
+      .evt_aborted_i       (evt_aborted),
+      .irq_o               (irq_o)
   );
 
   // Stream ingest and LLR slots
@@ -269,6 +286,15 @@ module cb_top
       .bind_slot_i    (bind_slot),
       .release_i      (slot_release),
       .release_slot_i (slot_release_slot),
+      .claim_valid_i  (claim_valid),
+      .claim_tag_i    (claim_tag),
+      .claim_ahead_i  (claim_ahead),
+      .claim_pos_i    (claim_pos),
+      .claim_behind_i (claim_behind),
+      .owed_clear_i   (owed_clear),
+      .owed_valid_o   (owed_valid),
+      .owed_tag_o     (owed_tag),
+      .owed_nonempty_o(owed_nonempty),
       .err_overflow_o (err_overflow),
       .err_partial_o  (err_partial),
       .err_orphan_o   (err_orphan),
@@ -293,6 +319,7 @@ module cb_top
       .stage_wdata_i      (stage_wdata),
       .queue_full_o       (queue_full),
       .doorbell_i         (doorbell),
+      .stage_err_i        (doorbell_stage_err),
       .doorbell_done_o    (doorbell_done),
       .doorbell_result_o  (doorbell_result),
       .doorbell_pairs_m1_o(doorbell_pairs_m1),
@@ -308,6 +335,16 @@ module cb_top
       .bind_slot_o        (bind_slot),
       .release_o          (slot_release),
       .release_slot_o     (slot_release_slot),
+      .claim_valid_o      (claim_valid),
+      .claim_tag_o        (claim_tag),
+      .claim_ahead_o      (claim_ahead),
+      .claim_pos_o        (claim_pos),
+      .claim_behind_o     (claim_behind),
+      .owed_valid_i       (owed_valid),
+      .owed_tag_i         (owed_tag),
+      .abort_i            (abort),
+      .abort_tag_i        (abort_tag),
+      .kill_mask_o        (kill_mask),
       .snap_i             (snap),
       .snap_take_o        (snap_take),
       .pair_valid_o       (pair_valid),
@@ -324,6 +361,8 @@ module cb_top
       .rec_ready_i        (rec_ready),
       .rec_o              (rec),
       .rec_last_o         (rec_last),
+      .job_done_i         (evt_job_done),
+      .evt_aborted_o      (evt_aborted),
       .pending_o          (rec_pending),
       .busy_o             (sched_busy)
   );
@@ -408,14 +447,16 @@ module cb_top
       .m_axi_bresp_i   (m_axi_bresp)
   );
 
-  // Job abort and the scheduler's busy flag have no consumer until drain and abort are built
-  assign unused_control = ^{sched_busy, abort, abort_tag};
+  assign unused_control = sched_busy;
 
-  // Decoder cores
+  // Decoder cores, each with its drain states and clock gate
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
-    cb_core u_core (
+    cb_core_slice u_core (
         .clk_i             (clk_i),
         .rst_ni            (rst_n),
+        .online_i          (core_online[core]),
+        .state_o           (core_state[core]),
+        .kill_mask_i       (kill_mask),
         .pair_valid_i      (pair_valid[core]),
         .pair_ready_o      (pair_ready[core]),
         .pair_i            (pair),
