@@ -26,6 +26,9 @@ module cb_path_psum
   logic [MaxL-1:0][NumLevels-1:0][PathIdxW-1:0] ptr_d, ptr_q;
   logic [MaxL-1:0][NumLevels-1:0][PeWidth-1:0] level_data;
   logic [MaxL-1:0][PeWidth-1:0] beta;
+  logic [NumLevels-1:0] level_span;
+  logic [ChunkLog-1:0] node_size;
+  logic node_wide;
 
   // Per-level storage, one copy per path
   for (genvar mu = 0; mu < NumLevels; mu++) begin : gen_level
@@ -64,6 +67,17 @@ module cb_path_psum
     end
   end
 
+  // Decode the node and g levels once for every path and lane
+  always_comb begin
+    for (int unsigned mu = 0; mu < NumLevels; mu++) begin
+      level_span[mu] = 4'(mu) >= node_level_i && 4'(mu) < g_level_i;
+    end
+    for (int unsigned k = 0; k < ChunkLog; k++) begin
+      node_size[k] = node_level_i == 4'(k);
+    end
+    node_wide = node_level_i >= 4'(ChunkLog);
+  end
+
   // Form the left partial sums of the g chunk
   // Bit j at level b after a node of level k is the node's bit j mod 2^k, XOR the stored
   // sums of every level mu from k to b-1 whose bit mu of j is clear.
@@ -72,13 +86,12 @@ module cb_path_psum
       for (int unsigned i = 0; i < PeWidth; i++) begin
         logic [ChunkLog+3:0] j;
         j = {g_chunk_i, ChunkLog'(i)};
-        if (node_level_i >= 4'(ChunkLog)) begin
-          beta[p][i] = node_beta_i[p][i];
-        end else begin
-          beta[p][i] = node_beta_i[p][i&((1<<node_level_i)-1)];
+        beta[p][i] = node_wide && node_beta_i[p][i];
+        for (int unsigned k = 0; k < ChunkLog; k++) begin
+          beta[p][i] = beta[p][i] | (node_size[k] && node_beta_i[p][i%(1<<k)]);
         end
         for (int unsigned mu = 0; mu < NumLevels; mu++) begin
-          if (4'(mu) >= node_level_i && 4'(mu) < g_level_i && !j[mu]) begin
+          if (level_span[mu] && !j[mu]) begin
             beta[p][i] = beta[p][i] ^ level_data[p][mu][i];
           end
         end
