@@ -40,7 +40,6 @@ module cb_pe_imem
   row_t [     MaxL-1:0]                              copy_b;
   logic [NumLevels-1:0]                              rd_sel;
   logic [NumLevels-1:0]                              wr_sel;
-  logic [     MaxL-1:0][ PathIdxW-1:0]               rd_ptr;
 
   // Decode levels
   for (genvar level = 1; level <= NumLevels; level++) begin : g_sel
@@ -104,19 +103,18 @@ module cb_pe_imem
   end
 
   // Follow each path's pointer, or take the channel rows
+  // The pointers are decoded to copies before the level select, which keeps the pointer
+  // compare off the path from the operation level.
   for (genvar path = 0; path < MaxL; path++) begin : g_read
     logic [MaxL-1:0] copy_sel;
 
     always_comb begin
-      rd_ptr[path] = '0;
-      for (int unsigned level = 0; level < NumLevels; level++) begin
-        rd_ptr[path] |= ptr_q[path][level] & {PathIdxW{rd_sel[level]}};
-      end
-    end
-
-    always_comb begin
       for (int unsigned copy = 0; copy < MaxL; copy++) begin
-        copy_sel[copy] = !chan_sel_i && (rd_ptr[path] == PathIdxW'(copy));
+        copy_sel[copy] = 1'b0;
+        for (int unsigned level = 0; level < NumLevels; level++) begin
+          copy_sel[copy] |= rd_sel[level] && ptr_q[path][level] == PathIdxW'(copy);
+        end
+        copy_sel[copy] &= !chan_sel_i;
       end
     end
 
@@ -157,6 +155,18 @@ module cb_pe_imem
   end
 
 `ifndef CB_ASSERT_OFF
+  logic [MaxL-1:0][PathIdxW-1:0] rd_ptr;
+
+  // Follow the pointers for the checks below
+  always_comb begin
+    for (int unsigned path = 0; path < MaxL; path++) begin
+      rd_ptr[path] = '0;
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        rd_ptr[path] |= ptr_q[path][level] & {PathIdxW{rd_sel[level]}};
+      end
+    end
+  end
+
   // Track rows written since the decode started, and pointers whose copy
   // has been overwritten by its owner since the pointer was taken. A read
   // through either would see data of another node.
