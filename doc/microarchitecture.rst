@@ -313,7 +313,7 @@ The block has one clock. Each core slice gates it for its own core through ``cb_
 Timing and area
 ---------------
 
-The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of the small build, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage, which brought ``cb_core`` and the small build within the clock on the synthesis tool's layout estimate. The plain synthesis report of both is still a few hundred picoseconds negative, and no layout has been run.
+The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of the small build, each with the ``make synth`` call that measured it. The small build and ``cb_core`` meet the clock in the plain synthesis report, with 17 ps and 47 ps to spare. The large build was last synthesized before the index memory change that shortened its worst path, and it was then 116 ps short. No layout has been run.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
