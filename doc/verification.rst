@@ -77,9 +77,9 @@ Core testbench
 
 ``dv/tb/core/cb_core_tb.sv`` runs one ``cb_core`` through a sequence of pairs written by ``gen_core_cases.py``. A sequence mixes clean, noisy, noise-only, all-zero, saturated and random candidates over every level, DCI sizes on both sides of every rate-matching switch, PBCH, all list sizes, forced sets, unmapped sets and banks with random tables that make every LUT entry and threshold matter. The testbench models the LLR slot and table store ports with a fixed read latency and random grants, and applies random backpressure on the result. It compares every result field but the cycle count with the model, checks that each released snapshot is the one dispatched with the pair, and counts gather completions per slot. At the end it prints the pairs per code class, the cycle statistics and the worst full decode at N = 512, K = 164, L = 8, which fails the run when it exceeds ``CORE_BUDGET`` (1,500). Sequences that once failed are kept in ``dv/tests/cases/core_*.txt`` and run by ``make core-saved``.
 
-With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of the pairs through ``kill_mask_i``. A killed pair gets its bit at a random cycle up to 80 or up to 1,500 cycles after dispatch, in the cycle in which its decode hands over the result (``path_done``), or in a cycle in which its result is offered. The bit stays high until the pair's result is taken, as the scheduler holds it, and stray bits come and go on reorder indices that the core does not hold. Results may then arrive out of order, so each one is matched to its pair by the reorder index. An aborted result must have status 5, RNTI index 0xF, RNTI value, metric, set and payload 0, the generation of the pair's snapshot, a cycle count of 0 if the pair never reached the decoder and no more than the cycles since its decode started otherwise, and it must be offered within 32 cycles of the kill. A killed pair may instead report its normal result, compared with the model, only if that result reached the result register at most two cycles after the kill. Every result must come with exactly one snapshot release in the same cycle, and each pair's gather must close exactly once before the next pair is taken. Every pair that is not killed is compared with the model as before. The run fails unless front-end aborts, decoder aborts and normal results of killed pairs all occur.
+With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of the pairs through ``kill_mask_i``. A killed pair gets its bit at a random cycle up to 80 or up to 1,500 cycles after dispatch, up to 300 cycles after its decode starts, in the cycle in which its decode hands over the result (``path_done``), or in a cycle in which its result is offered. The bit stays high until the pair's result is taken, as the scheduler holds it, and stray bits come and go on reorder indices that the core does not hold. Results may then arrive out of order, so each one is matched to its pair by the reorder index. An aborted result must have status 5, RNTI index 0xF, RNTI value, metric, set and payload 0, the generation of the pair's snapshot, a cycle count of 0 if the pair never reached the decoder and no more than the cycles since its decode started otherwise, and it must be offered within 32 cycles of the kill. A killed pair may instead report its normal result, compared with the model, only if that result reached the result register at most two cycles after the kill. Every result must come with exactly one snapshot release in the same cycle, and each pair's gather must close exactly once before the next pair is taken. Every pair that is not killed is compared with the model as before. The run fails unless front-end aborts, decoder aborts and normal results of killed pairs all occur.
 
-``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.f`` defines ``CB_TB_SLICE``). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
+``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.sv`` defines ``CB_TB_SLICE`` and includes the core testbench). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
 Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
 
@@ -122,6 +122,8 @@ Top-level testbench
 
 For a job with a deadline or an abort, each record must equal the model's, or be aborted with the model's pair identity, A' and generation and the fixed fields that the interface specification gives, or be skipped with those fixed fields. Skipped records must close their job. Every other job must match the model exactly. ``IRQ_STATUS.ABORTED`` must be set exactly when an aborted or skipped record was written since it was cleared.
 
+After the records of every test, the testbench polls ``STATUS`` until no core is busy, for at most 1,000 cycles, because a core whose pair was aborted in its front end may finish the code construction that it had started, as the interface specification allows. ``abort_active`` reaches that case.
+
 Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
 
 The tests run in the following sets.
@@ -135,20 +137,20 @@ The tests run in the following sets.
      - in ``make ci``
    * - ``top-test``
      - small
-     - every test above but ``throughput16``, ``ring_space`` and those of the two abort sets, in two runs of 14 and 9 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep`` and ``deadline_reuse``, in two runs of 19 and 13 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
      - yes
    * - ``top-large-test``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``
      - yes
    * - ``top-abort-test``
      - small
      - ``regs_abort``, ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, one simulator run each
-     - no, because the design does not have these features yet
+     - no
    * - ``top-large-abort-test``
      - large
      - ``abort_sweep``, ``deadline_reuse``, ``abort_active``, ``abort_queued``, ``drain``, ``drain_abort``, one simulator run each
-     - no, as above
+     - no
    * - ``top-large-throughput``
      - large
      - ``throughput`` and ``throughput16``, 256 decodes each, about two CPU minutes
@@ -259,7 +261,7 @@ The bit-exact model has no clock, so ``cb_sweep`` estimates the cycles of a deco
 Mutants
 -------
 
-``scripts/mutants.py`` keeps 30 one-line RTL faults in ``dv/mutants/table.tsv``, 15 in control logic and 15 in the datapath, each with its old and new text and the test that must catch it. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds.
+``scripts/mutants.py`` keeps one-line RTL faults in ``dv/mutants/table.tsv``, each with its old and new text and the test that must catch it. The first draw gave 30 rows, 15 in control logic and 15 in the datapath. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds. A draw can be kept to chosen files (``--paths``) and to the lines new or changed since a revision (``--since``). Rows m32 to m41 were drawn that way with seed 2, five control and five datapath, from the lines of the abort, owed-fill and drain logic in ``cb_sched``, ``cb_sched_rob``, ``cb_sched_claim``, ``cb_sched_live``, ``cb_sched_stage``, ``cb_llr_in``, ``cb_csr``, ``cb_core`` and ``cb_core_slice`` changed since the commit that specified that logic. The core slice rows are checked by ``core-slice``.
 
 ``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. ``mutants.py prove ID`` checks a survivor against the original unit with eqy. Every unit with rows is in CI.
 
@@ -269,11 +271,15 @@ Mutants
    * - outcome
      - rows
    * - killed
-     - 26, of which m15 (abort pulse of ``cb_csr``) was run alone with ``test-cb-csr-small`` after the others
+     - 34. m15 (abort pulse of ``cb_csr``) and m32 to m40 were run row by row after the others, and m32, m33 and m34 only after the fixes to their tests listed below.
    * - proved equivalent by eqy
      - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``)
    * - waived
      - m26 (both arms of the 3-bit metric clamp select the same entry at magnitude 3, and eqy did not finish on the whole path unit), m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read)
+   * - survived, known issue
+     - m37 (reset value of ``wake_ack_q`` in ``cb_core_slice``, overwritten at the first edge of the running core clock before ``StWaking`` can read it), m41 (reset value of ``pair_expired_q`` in ``cb_sched``, overwritten in the first cycle and read only with ``pair_valid_q`` set). By this reasoning no sequence can observe either one, but ``mutants.py prove m41`` did not finish in 8 minutes, m37 was not tried, and no waiver is left.
+
+Three of the new rows first failed in ways that were not a kill. The LLR ingest test waited for ever on ``tready`` and on an active fill, and its random owed run was bounded by a cycle counter that does not advance there, so m32, m34 and m39 timed out after reporting errors. The test now fails after 100,000 cycles of either wait and counts its own loop steps. The core slice test did not check the wake-up latency, so m33 survived. It now fails when a core leaves ``StWaking`` after fewer than two cycles. The file-list rewrite for copied RTL turned the slice test's define into a path, so ``core-slice`` could not run on a mutant until the Makefile left define lines alone.
 
 Make targets
 ------------
@@ -332,7 +338,7 @@ Make targets
      - the top-level CI sets of both builds
      - yes
    * - ``test-cb-regs``
-     - compiles the register header with every warning as an error and checks the image layout (no overlap, tail block ending at bit 864, CRC word clear), field access and code classes against the interface specification and the decoder algorithm document
+     - compiles the register header with every warning as an error, checks the image layout (no overlap, tail block ending at bit 864, CRC word clear), field access and code classes against the interface specification and the decoder algorithm document, and reads every field of the committed images through the header, comparing each with the table generator's image reader
      - yes
    * - ``sweep-smoke``
      - short runs of the model sweeps
@@ -394,6 +400,10 @@ The figures below are from the make targets named, at seed 1. The targets are th
      - at most 4 cycles
      - 4
      - ``test-cb-dec``
+   * - kill bit of a pair held by a core to its aborted result on the core's result port
+     - at most 32 cycles
+     - 6
+     - ``core-kill``
    * - 64 full decodes on the small build at level 4, doorbell to last write response
      - at most 110,000 cycles
      - 36,892
@@ -545,8 +555,7 @@ The coverage, mutant and large-build throughput figures above were measured befo
 Not yet verified
 ----------------
 
-* Job abort and slot deadlines are not built, and nothing drives the core drain yet. ``ABORT``, ``CORE_ONLINE``, ``JOB_DEADLINE`` and ``IRQ_STATUS.ABORTED`` are tested only as registers, and the aborted and skipped statuses never occur at the top level. For the same reason mutant m15 survives. The reorder buffer and table store proofs take aborts, skips and ended pairs at their ports, see Formal proofs.
-* The kill inside a core and the drain and clock gate of a core slice are tested only in the core testbench. Until ``cb_top`` instantiates ``cb_core_slice`` and drives its kill mask and online bit, the top-level tests run neither, and the kill mask of ``cb_core`` is left open there (it defaults to no kill). The gated clock has been simulated only with the behavioural model of ``cb_clock_gate``, and no synthesis, timing or equivalence run covers the gate cell.
+* The gated clock of a core has been simulated only with the behavioural model of ``cb_clock_gate``. Synthesis of ``cb_core_slice`` keeps the gate cell, but no layout, clock-tree timing, equivalence check or netlist simulation covers it.
 * The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
 * The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
 * The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.

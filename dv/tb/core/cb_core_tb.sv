@@ -15,6 +15,7 @@ module cb_core_tb;
   typedef enum int {
     KILL_NONE,
     KILL_DELAY,
+    KILL_IN_DECODE,
     KILL_AT_DONE,
     KILL_AT_OFFER
   } kill_mode_e;
@@ -391,6 +392,8 @@ module cb_core_tb;
         end
         if (kill_mask[r] || !kill_mode.exists(number)) continue;
         if ((kill_mode[number] == KILL_DELAY && cycle >= kill_due[number]) ||
+            (kill_mode[number] == KILL_IN_DECODE && start_cycle.exists(number) &&
+             cycle >= start_cycle[number] + kill_due[number]) ||
             (kill_mode[number] == KILL_AT_DONE && `CORE.path_done && `CORE.dec_q.rob_idx == 4'(r)) ||
             (kill_mode[number] == KILL_AT_OFFER && result_valid && result_rob_idx == 4'(r))) begin
           kill_mask[r] = 1'b1;
@@ -447,6 +450,7 @@ module cb_core_tb;
   int offers_while_gated = 0;
   int toggles_at_gate = 0;
   int drain_resets = 0;
+  int waking_cycles = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -524,6 +528,14 @@ module cb_core_tb;
       if (core_state inside {2'd2, 2'd3} && pair_valid) offers_while_gated++;
       if (core_state == 2'd2 && last_state == 2'd1) gatings++;
       if (core_state == 2'd0 && last_state == 2'd3) wakes++;
+
+      // The gated clock must acknowledge the wake-up, which takes at least two cycles
+      if (core_state == 2'd0 && last_state == 2'd3 && waking_cycles < 2) begin
+        $error("core online after %0d cycles of waking, the gated clock has not acknowledged",
+               waking_cycles);
+        failures++;
+      end
+      waking_cycles = (core_state == 2'd3) ? waking_cycles + 1 : 0;
       if (core_state == 2'd0 && last_state == 2'd1) back_online++;
       if (core_state == 2'd3 && !online) cleared_while_waking++;
       if (core_state != last_state && (last_state == 2'd2 || core_state == 2'd2)) begin
@@ -552,13 +564,16 @@ module cb_core_tb;
     int choice;
     if ($urandom_range(99) >= kill_percent) return;
     choice = $urandom_range(99);
-    if (choice < 35) begin
+    if (choice < 25) begin
       kill_mode[number] = KILL_DELAY;
       kill_due[number] = cycle + $urandom_range(80);
-    end else if (choice < 70) begin
+    end else if (choice < 45) begin
       kill_mode[number] = KILL_DELAY;
       kill_due[number] = cycle + $urandom_range(1500);
-    end else if (choice < 85) begin
+    end else if (choice < 75) begin
+      kill_mode[number] = KILL_IN_DECODE;
+      kill_due[number] = $urandom_range(300);
+    end else if (choice < 88) begin
       kill_mode[number] = KILL_AT_DONE;
     end else begin
       kill_mode[number] = KILL_AT_OFFER;
@@ -725,8 +740,10 @@ module cb_core_tb;
 
   // Stop a hung core
   always @(posedge clk) begin
-    if (rst_n && inflight.size() != 0 && cycle - last_progress > StallLimit) begin
-      $fatal(1, "no result for %0d cycles with %0d pairs in the core", StallLimit, inflight.size());
+    if (rst_n && (inflight.size() != 0 || pending_gathers[0] != 0 || pending_gathers[1] != 0) &&
+        cycle - last_progress > StallLimit) begin
+      $fatal(1, "no result for %0d cycles with %0d pairs in the core and %0d gathers open",
+             StallLimit, inflight.size(), pending_gathers[0] + pending_gathers[1]);
     end
   end
 

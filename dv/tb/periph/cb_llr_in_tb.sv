@@ -10,6 +10,7 @@ module cb_llr_in_tb #(
   localparam int unsigned Fills = 160;
   localparam int unsigned WaitLimit = 150;
   localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned ReadyWaitCycles = 100000;
 
   logic clk;
   logic rst_n;
@@ -625,13 +626,22 @@ module cb_llr_in_tb #(
   // last is set.
   task automatic send_beats(input logic [FillTagW-1:0] tag, input int unsigned beats,
                             input bit last);
+    int unsigned waited;
     for (int unsigned beat = 0; beat < beats; beat++) begin
       tvalid = 1'b1;
       tdata  = random_beat();
       tuser  = tag;
       tlast  = last && (beat + 1 == beats);
       @(posedge clk);
-      while (!tready) @(posedge clk);
+      waited = 0;
+      while (!tready) begin
+        if (waited == ReadyWaitCycles) begin
+          $fatal(1, "cb_llr_in_tb: FAIL, tready low for %0d cycles in fill %h, %0d errors before",
+                 ReadyWaitCycles, tag, errors);
+        end
+        waited++;
+        @(posedge clk);
+      end
       @(negedge clk);
     end
     tvalid = 1'b0;
@@ -888,7 +898,8 @@ module cb_llr_in_tb #(
     int unsigned expired_count;
     int unsigned orphans_before;
     int unsigned bound_slot_age[2];
-    int unsigned start;
+    int unsigned stream_cycles;
+    int unsigned steps;
     logic [FillTagW-1:0] tags[3] = '{8'hD0, 8'hD1, 8'hD2};
 
     idle_inputs();
@@ -901,9 +912,11 @@ module cb_llr_in_tb #(
     expired_count = 0;
     bound_slot_age[0] = 0;
     bound_slot_age[1] = 0;
-    start = cycle;
+    steps = 0;
 
-    while ((sent < jobs || queue_jobs.size() != 0) && cycle - start < 200000) begin
+    // The run() cycle counter does not advance here, so count the loop steps instead
+    while ((sent < jobs || queue_jobs.size() != 0) && steps < 200000) begin
+      steps++;
       // Post a job whose tag is not owed
       if (posted < jobs && queue_jobs.size() < QueueDepth && $urandom_range(3) == 0) begin
         rjob_t job;
@@ -1003,7 +1016,12 @@ module cb_llr_in_tb #(
           end
         join_none
         // Claims and binds may meet the fill while it streams
+        stream_cycles = 0;
         while (tvalid || fill_active) begin
+          if (++stream_cycles > ReadyWaitCycles) begin
+            $fatal(1, "cb_llr_in_tb: FAIL, fill %h still active after %0d cycles, %0d errors before",
+                   job.tag, ReadyWaitCycles, errors);
+          end
           if (queue_jobs.size() != 0 && $urandom_range(7) == 0) begin
             int unsigned pick;
             pick = $urandom_range(queue_jobs.size() - 1);
