@@ -103,6 +103,7 @@ module cb_sched
 
   // Deadlines and claims
   logic [DeadlineW-1:0] now_q;
+  logic [DeadlineW-1:0] staged_expiry_q;
   logic [QueueDepth-1:0] queue_valid;
   logic [QueueDepth-1:0] expired_d, expired_q;
   logic [QueueDepth-1:0] claim_open_q;
@@ -234,8 +235,18 @@ module cb_sched
     end
   end
 
+  // Add the deadline one cycle ahead, so the queue write takes a register. The staged
+  // deadline is written at least one cycle before any doorbell is accepted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_expiry_q <= '0;
+    end else begin
+      staged_expiry_q <= now_q + DeadlineW'(staged_deadline) + DeadlineW'(1);
+    end
+  end
+
   assign staged_job.expires = staged_deadline != '0;
-  assign staged_job.expiry = now_q + DeadlineW'(staged_deadline);
+  assign staged_job.expiry = staged_expiry_q;
 
   // Queue jobs at an accepted doorbell and free the head after its last pair
   assign head_job = jobs_q[head_q];
@@ -713,6 +724,7 @@ module cb_sched
 
   // Check the queue, the dispatch handshake and the slot counters
   `CB_ASSERT(CountInRange, count_q <= FullCount)
+  `CB_ASSERT(DeadlineSettledAtAccept, accept |-> $stable(staged_deadline))
   `CB_ASSERT(NoAcceptWhenFull, accept |-> count_q != FullCount)
   `CB_ASSERT(NoStagingWhenFull, stage_we_i |-> count_q != FullCount)
   `CB_ASSERT(JobEndWhileBound, job_end |-> bound_q || head_skip)
