@@ -389,182 +389,15 @@ To start the registers of a unit from random values, set ``SIM_RANDOM_INIT`` as 
 Measured results
 ----------------
 
-The figures below are from the make targets named, at seed 1. The targets are those of the requirements.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - target
-     - measured
-     - make target
-   * - full decode at N = 512, K = 164, L = 8, decoder cycles
-     - at most 1,500
-     - 579
-     - ``core-test``, ``test-cb-dec``
-   * - slowest fork step over the node classes, decoder cycles
-     - at most 4 cycles
-     - 4
-     - ``test-cb-dec``
-   * - kill bit of a pair held by a core to its aborted result on the core's result port
-     - at most 32 cycles
-     - 6
-     - ``core-kill``
-   * - 64 full decodes on the small build at level 4, doorbell to last write response
-     - at most 110,000 cycles
-     - 36,892
-     - ``top-test`` (``throughput``)
-   * - the same at level 16
-     - at most 110,000 cycles
-     - 37,532
-     - ``top-long``
-   * - 256 full decodes on the large build at level 4 and 16
-     - at most 110,000 cycles
-     - 37,040 and 38,112
-     - ``top-large-throughput``
-   * - noise-only decodes, mean share of a full decode
-     - at most 40 %
-     - 83 % at levels 4 and 8, A = 140, with the committed ib4 sets
-     - ``core-noise``
-   * - the same, estimated in the model with the committed sets and calibrated thresholds
-     - at most 40 %
-     - 68 % to 83 %
-     - ``sweep-noise``
-   * - agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum)
-     - 500 of 500 frames
-     - 500 of 500
-     - ``model-agree``
-   * - RTL line and branch coverage, both builds
-     - 90 %
-     - 97.4 % of lines, 97.2 % of branches
-     - ``coverage``
-   * - mutants
-     - each killed, proved equivalent or waived (at most two)
-     - 25 killed, 2 proved equivalent, 2 waived, 1 survivor
-     - ``mutants``
-
-The time outside the decoder is 7 cycles a pair on each core in the small build, and 9 (level 4) or 16 (level 16) in the large build. It is the time per pair on each core less the mean decoder count, which is the only part of a pair's time that the record shows.
-
-``make coverage`` gave the following figures over the 20 small-build and 6 large-build runs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - lines hit
-     - branches hit
-   * - ``cb_core``
-     - 81/81 (100.0 %)
-     - 31/31 (100.0 %)
-   * - ``cb_csr``
-     - 194/195 (99.5 %)
-     - 87/88 (98.9 %)
-   * - ``cb_llr_in``
-     - 149/149 (100.0 %)
-     - 59/59 (100.0 %)
-   * - ``cb_out``
-     - 130/133 (97.7 %)
-     - 50/51 (98.0 %)
-   * - ``cb_path``
-     - 845/858 (98.5 %)
-     - 273/288 (94.8 %)
-   * - ``cb_pe``
-     - 128/133 (96.2 %)
-     - 50/53 (94.3 %)
-   * - ``cb_plan``
-     - 266/291 (91.4 %)
-     - 88/93 (94.6 %)
-   * - ``cb_quant``
-     - 194/195 (99.5 %)
-     - 85/86 (98.8 %)
-   * - ``cb_rrec``
-     - 152/169 (89.9 %)
-     - 59/59 (100.0 %)
-   * - ``cb_sched``
-     - 323/327 (98.8 %)
-     - 120/121 (99.2 %)
-   * - ``cb_tbl``
-     - 184/186 (98.9 %)
-     - 68/69 (98.6 %)
-   * - shared wrappers
-     - 22/22 (100.0 %)
-     - 13/13 (100.0 %)
-   * - all units
-     - 2668/2739 (97.4 %)
-     - 983/1011 (97.2 %)
-
-``make sweep-accuracy SWEEP_FRAMES=3000`` gave the following gaps to floating-point CA-SCL at 1 % block error, with 3,000 frames a point rather than 20,000. The 4-bit target (0.3 dB) is met for 2 of the 6 codes and the 3-bit target (0.7 dB) for 1.
-
-.. list-table::
-   :header-rows: 1
-
-   * - level
-     - A
-     - 4-bit gap (dB)
-     - 3-bit gap (dB)
-   * - 2
-     - 12
-     - 0.35
-     - 1.11
-   * - 2
-     - 140
-     - 0.19
-     - 0.58
-   * - 4
-     - 12
-     - 0.30
-     - 1.56
-   * - 4
-     - 140
-     - 0.17
-     - 0.83
-   * - 8
-     - 12
-     - 0.44
-     - 1.56
-   * - 8
-     - 140
-     - 0.31
-     - 1.66
-
-``make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`` gave no false alarm for the floating-point decoder on any of the six codes and at most one for the bit-exact model (3-bit sets at level 8, A = 12), so the ratio that the target names is undefined at that count.
-
-The proofs gave the following run times with ``make -j2 formal`` on an 8-core machine shared with other jobs. ``sort-paths2`` took 5 s, ``sort-paths4`` 58 s, ``rob-prove`` 467 s and ``tbl-prove`` 548 s, all proved by k-induction, and the three cover runs reached every cover statement. The reorder buffer and table store proofs include aborts, skipped pairs and ended pairs.
-
-Runs after the last timing changes
-----------------------------------
-
-The coverage, mutant and large-build throughput figures above were measured before the last timing changes of ``cb_tbl`` (the registered CRC term) and ``cb_sched_stage`` (the tree-added doorbell check). The runs below were made after them, with seed 1. Neither change touches the units of the sorter and reorder buffer proofs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - outcome
-   * - ``make top-test``
-     - 20 of 20 tests pass, 36,892 cycles for the 64 decodes
-   * - ``make top-large-test``
-     - 6 of 6 tests pass
-   * - ``make test-cb-sched-small test-cb-sched-large``
-     - pass
-   * - the six ``test-fv-*`` targets
-     - pass
-   * - ``make formal-tbl-prove formal-tbl-cover``
-     - proved by k-induction at depth 3 in 198 s, every cover reached
-   * - ``make sweep-smoke``
-     - pass
-   * - ``make sweep-falsealarm SWEEP_ALARM_FRAMES=30000``
-     - the figures given above
-
-``rom``, ``format``, ``lint``, ``elab``, the other unit, core and model targets, ``mutants``, ``coverage`` and ``top-large-throughput`` have not been run since.
+The figures of the requirements' targets, with the make target behind each, are in the results table of the README. Figures of single tests are given with the tests above.
 
 Not yet verified
 ----------------
 
 * The gated clock of a core has been simulated only with the behavioural model of ``cb_clock_gate``. Synthesis of ``cb_core_slice`` keeps the gate cell, but no layout, clock-tree timing, equivalence check or netlist simulation covers it.
-* The early-termination target is missed (81 % in simulation, 68 % to 83 % in the model). In simulation it has been measured only with the core testbench's images, which mostly disable the checkpoints.
-* The accuracy targets are missed for 4 of the 6 codes in 4-bit mode and 5 of 6 in 3-bit mode, and the sweeps ran at 3,000 frames a point, not 20,000.
-* The false-alarm target is not measured, because neither decoder gives enough alarms at an affordable count to form the ratio.
-* The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation.
+* The early-termination target is missed (83 % on the RTL at N = 512, K = 164, L = 8, ``make core-noise``, and 67 % to 83 % in the model).
+* The accuracy targets are missed at one code in 4-bit mode and five in 3-bit mode (``make sweep-accuracy``, 20,000 frames a point).
+* The false-alarm target is not shown, because neither decoder gives enough alarms in 200,000 noise-only candidates per code to bound the ratio.
+* The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
-* No target runs from random initial state. The plain synthesis report of the small build is still negative, the large build has not been synthesized again since the path-unit change, and no layout, equivalence check or netlist simulation has been run.
+* No target runs from random initial state, and no layout, equivalence check or netlist simulation has been run.
