@@ -69,22 +69,24 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | fork step, from the node indices to the next operation, worst over node classes | at most 4 cycles | 4 | `make test-cb-dec` |
 | kill bit of a pair held by a core to its aborted result on the core's result port | at most 32 cycles | 6 | `make core-kill` |
 | 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
-| 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,040 at level 4, 38,112 at level 16 | `make top-large-throughput` |
-| noise-only decodes of that code, mean share of a full decode | at most 40% | 83% in simulation at AL 4 and 8 with the committed ib4 sets, 68% to 83% in the model with calibrated thresholds | `make core-noise`, `make sweep-noise` |
-| accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode | at most 0.3 dB | 0.17 to 0.44 dB, met for 2 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
-| accuracy gap, 3-bit mode | at most 0.7 dB | 0.58 to 1.66 dB, met for 1 of 6 codes | `make sweep-accuracy SWEEP_FRAMES=3000` |
+| 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,068 at level 4, 38,168 at level 16 | `make top-large-throughput` |
+| noise-only decodes at N = 512, K = 164, L = 8, mean share of a full decode | at most 40% | 83% at AL 4 and at AL 8 (300 candidates each, committed ib4 sets) | `make core-noise` |
+| noise-only share from the model, the six codes of the accuracy table | at most 40% | 67% to 83% (20,000 candidates per code) | `make sweep-noise` |
+| accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode | at most 0.3 dB | 0.11 to 0.49 dB, met for 5 of 6 codes | `make sweep-accuracy` |
+| accuracy gap, 3-bit mode | at most 0.7 dB | 0.58 to 1.82 dB, met for 1 of 6 codes | `make sweep-accuracy` |
+| false alarms of the bit-exact model against the floating-point decoder, same eight RNTIs | at most 1.5 times | 5 (ib4) and 4 (ib3) against 5 over 1,200,000 noise-only candidates, too few to show the ratio | `make sweep-falsealarm` |
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
-| RTL line and branch coverage, both builds | 90% | 97.4% of lines, 97.2% of branches | `make coverage` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 34 killed (m15 and m32 to m40 in runs of their own rows), 2 proved equivalent, 2 waived, 2 survivors listed below | `make mutants`, `scripts/mutants.py run --ids ID` |
-| small build after synthesis, slow corner, 2,604 ps | no negative slack | +15 ps on the synthesis tool's layout estimate, -179 ps in its plain report | `make synth TOP=cb_top SYNTH_BUILD=small` |
-| large build after synthesis, slow corner, 2,604 ps | no negative slack | +4 ps on the layout estimate, -360 ps in the plain report, measured before the last path-unit timing change | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| RTL line and branch coverage, both builds | 90% | 96.8% of lines, 97.2% of branches (cb_tbl lines 86.3%) | `make coverage` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 34 killed, 2 proved equivalent, 2 waived, 2 survivors listed below | `make mutants`, `scripts/mutants.py run --ids ID` |
+| small build after synthesis, slow corner, 2,604 ps | no negative slack | +31 ps in the plain report, +12 ps on the synthesis tool's layout estimate (544,294 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
+| large build after synthesis, slow corner, 2,604 ps | no negative slack | -76 ps in the plain report, +5 ps on the layout estimate (2,082,867 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
 
-The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 3,000 frames per point rather than the 20,000 that the requirements set. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated, and the bank reference counts (see `dv/formal/README.rst`).
+The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 20,000 frames per point. The full model runs used four worker threads on a shared 8-core machine and took 1,300 s (`sweep-calibrate`), 908 s (`sweep-accuracy`), 67 s (`sweep-noise`) and 1,497 s (`sweep-falsealarm`) of wall time. The gaps per code and the calibration of the termination thresholds are in `dv/sweep/README.rst`. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated across aborts and skips, and the bank reference counts with ended pairs (see `dv/formal/README.rst`).
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs the Python packages (py3gpp 0.6.0 and NumPy) and runs `make ci`: the ROM package check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), and every self-checking test (`make test`), which includes the unit, core and top-level testbenches of both builds and the mutants. Single tests are make targets listed in `doc/verification.rst`. The long runs (`core-long`, `top-long`, `top-large-throughput`, `coverage`, `formal`, the `sweep-*` targets and `synth`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6 and SciPy 1.17.1) and runs `make ci` on up to four jobs: the ROM package check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), and every self-checking test (`make test`), which includes the unit, core and top-level testbenches of both builds and the mutants. Single tests are make targets listed in `doc/verification.rst`. The long runs (`core-long`, `core-agree`, `core-noise`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `coverage`, `formal`, the `sweep-*` targets and `synth`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
 
 py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing per 38.212. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
 
@@ -92,10 +94,11 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 
 | issue | reason |
 | --- | --- |
+| The early-termination target is missed: noise-only candidates take 83% of a full decode at N = 512, K = 164, L = 8 on the RTL and 67% to 83% in the model, against 40%. At each code's 1% point a noise-only candidate collects a smaller best metric than the tail of the correct decodes, so thresholds on the best metric by set and code class never stop it. A floor on the set (threshold 0 below the lowest set of correct decodes) reaches 24% to 46% at AL 2 but nothing at AL 4 and 8, whose code class it shares with AL 16, and it widened one 3-bit gap, so it stays off (`SWEEP_SET_FLOOR`). | the statistic needs an architecture change and a new review |
+| The accuracy targets are missed after three table designs: the 4-bit gap is 0.49 dB at AL 8, A = 12, and the 3-bit gaps are 1.10, 1.27, 0.91, 1.55 and 1.82 dB at AL 2, A = 12, AL 4, A = 12 and 140, and AL 8, A = 12 and 140. | table design |
+| The false-alarm target is not shown: 200,000 noise-only candidates per code gave 5 alarms for the floating-point decoder and 5 and 4 for the bit-exact model over the six codes, a ratio of 1.0 and 0.8 whose 95% range reaches about 4. | statistics |
+| The termination thresholds end at most 0.1% of the correct calibration decodes, but up to 0.35% of the correct 3-bit AL 2, A = 12 frames at -1.5 dB in a separate run. Code class 2 (N = 128, K of 101 and up) has no calibration code and keeps its thresholds off, and L = 4 is not calibrated. | calibration frame count |
 | Mutants m37 and m41 survive. Each changes a reset value (`wake_ack_q` of the core slice, `pair_expired_q` of the scheduler) that is overwritten before any logic reads it, but neither is proved equivalent. | eqy did not finish on the scheduler in 8 minutes and was not tried on the core slice, and no waiver is left |
-| The early-termination target is missed: 81% in simulation and 68% to 83% in the model against 40%. Per-set thresholds on the best path metric do not separate noise from signal at the codes' operating SNR. | the statistic needs an architecture change and a new review |
-| The accuracy targets are missed after two table designs: 4-bit gaps 0.35, 0.19, 0.30, 0.17, 0.44 and 0.31 dB and 3-bit gaps 1.11, 0.58, 1.56, 0.83, 1.56 and 1.66 dB for levels 2, 2, 4, 4, 8 and 8 at A = 12, 140, 12, 140, 12 and 140. | table design |
-| The false-alarm target is not measured: 30,000 noise-only decodes per code (`make sweep-falsealarm SWEEP_ALARM_FRAMES=30000`) gave 0 alarms for the floating-point decoder and at most 1 for the bit-exact model, so the ratio is undefined at any affordable count. | statistics |
-| The accuracy sweeps ran at 3,000 frames per point, not 20,000. | run time |
-| The plain synthesis reports of both builds are negative. The small build's worst path is now in the plan's tree walk, and the large build has not been resynthesized since the last path-unit change. No layout, equivalence check or netlist simulation has been run. | later work |
-| The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. | proof run time |
+| The large build misses the plain synthesis report by 76 ps, from the code-field register of the plan (`active_code_q`) to the CRC fail flags of the path unit, and by 31 ps on the deadline sum of the scheduler (`staged_expiry_q`). The small build and `cb_core` meet it. | timing work continues |
+| No layout, equivalence check or netlist simulation has been run. The gated core clock has been simulated with the behavioural model of the clock-gate wrapper only. | later work |
+| The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
