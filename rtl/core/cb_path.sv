@@ -96,6 +96,7 @@ module cb_path
   logic bits_valid;
   logic [7:0] bits_base;
   logic [Lanes-1:0] lane_valid;
+  logic [Lanes-1:0] read_lane_valid;
   info_t [Lanes-1:0] lane_info;
   logic [MaxL-1:0][Lanes-1:0] lane_bit;
   logic [MaxL-1:0] fail;
@@ -265,7 +266,8 @@ module cb_path
       .bits_base_o         (bits_base),
       .lane_valid_o        (lane_valid),
       .lane_info_o         (lane_info),
-      .lane_bit_o          (lane_bit)
+      .lane_bit_o          (lane_bit),
+      .read_lane_valid_o   (read_lane_valid)
   );
 
   cb_path_pen #(
@@ -368,7 +370,7 @@ module cb_path
       .read_valid_i     (read_valid),
       .read_slot_i      (read_slot),
       .read_seg_i       (read_seg),
-      .read_lane_valid_i(lane_valid),
+      .read_lane_valid_i(read_lane_valid),
       .read_info_i      (lane_info),
       .payload_o        (payload_o)
   );

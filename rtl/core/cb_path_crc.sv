@@ -25,9 +25,29 @@ module cb_path_crc
     output logic  [    MaxL-1:0][MaxRntis-1:0] mask_o
 );
 
+  // Fold the 24 leading ones of a DCI payload of each length into the start value
+  function automatic logic [MaxA:0][CrcW-1:0] start_values();
+    logic [MaxA:0][CrcW-1:0] values;
+    values = '0;
+    for (int unsigned a = 0; a <= MaxA; a++) begin
+      for (int unsigned m = 0; m < CrcW; m++) begin
+        if (a + m < MaxK) begin
+          values[a] ^= cb_rom_pkg::CRC_COL[a+m];
+        end
+      end
+    end
+    return values;
+  endfunction
+
+  localparam logic [MaxA:0][CrcW-1:0] StartAcc = start_values();
+
   logic [MaxL-1:0][CrcW-1:0] acc_d, acc_q;
   logic [MaxL-1:0] fail_d, fail_q;
   logic [MaxL-1:0][MaxRntis-1:0] mask_d, mask_q;
+  logic seed_q;
+  logic pbch_q;
+  logic [7:0] a_len_q;
+  logic [3:0] rnti_count_q;
   logic [CrcW-1:0] start_acc;
   logic [MaxRntis-1:0] start_mask;
   logic [Lanes-1:0] lane_feeds;
@@ -36,22 +56,40 @@ module cb_path_crc
   logic [Lanes-1:0][MaxRntis-1:0] rnti_bit;
   logic [Lanes-1:0][Lanes-1:0] feeds_bit;
 
-  // Start value of the 24 leading ones for DCI
+  // Hold the code fields of the decode
+  // The fields are taken at init and the paths are seeded one cycle later, so that the plan's
+  // code register and its fan-out stay off the flags. The first commit or fork comes many
+  // cycles after init.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_q <= 1'b0;
+      pbch_q <= 1'b0;
+      a_len_q <= '0;
+      rnti_count_q <= '0;
+    end else begin
+      seed_q <= init_i;
+      if (init_i) begin
+        pbch_q <= pbch_i;
+        a_len_q <= a_len_i;
+        rnti_count_q <= rnti_count_i;
+      end
+    end
+  end
+
+  // Look up the start value of the payload length
+  // A single table by length replaces 24 lookups of the CRC columns, which synthesis built as
+  // separate banks on the seed path.
   always_comb begin
     start_acc = '0;
-    if (!pbch_i) begin
-      for (int unsigned m = 0; m < CrcW; m++) begin
-        if (32'(a_len_i) + m < MaxK) begin
-          start_acc = start_acc ^ cb_rom_pkg::CRC_COL[32'(a_len_i)+m];
-        end
-      end
+    if (!pbch_q && a_len_q <= 8'(MaxA)) begin
+      start_acc = StartAcc[a_len_q];
     end
   end
 
   always_comb begin
     start_mask = '0;
     for (int unsigned r = 0; r < MaxRntis; r++) begin
-      start_mask[r] = !pbch_i && (r < 32'(rnti_count_i));
+      start_mask[r] = !pbch_q && (r < 32'(rnti_count_q));
     end
   end
 
@@ -60,7 +98,7 @@ module cb_path_crc
   always_comb begin
     for (int unsigned q = 0; q < Lanes; q++) begin
       logic parity_only;
-      parity_only = pbch_i || |lane_info_i[q].col[CrcW-1:RntiW];
+      parity_only = pbch_q || |lane_info_i[q].col[CrcW-1:RntiW];
       lane_feeds[q] = lane_valid_i[q] && !lane_info_i[q].is_crc;
       lane_parity[q] = lane_valid_i[q] && lane_info_i[q].is_crc && parity_only;
       lane_rnti[q] = lane_valid_i[q] && lane_info_i[q].is_crc && !parity_only;
@@ -91,7 +129,7 @@ module cb_path_crc
     fail_d = fail_q;
     mask_d = mask_q;
 
-    if (init_i) begin
+    if (seed_q) begin
       for (int unsigned p = 0; p < MaxL; p++) begin
         acc_d[p]  = start_acc;
         fail_d[p] = 1'b0;
@@ -159,10 +197,12 @@ module cb_path_crc
   end
 
   `CB_ASSERT(crc_one_operation, $onehot0({init_i, fork_valid_i, update_valid_i}))
-  `CB_ASSERT(crc_fail_sticky, !init_i && !fork_valid_i |=> ($past(fail_q) & ~fail_q) == '0)
+  `CB_ASSERT(crc_seed_alone, seed_q |-> !init_i && !fork_valid_i && !update_valid_i)
+  `CB_ASSERT(crc_fail_sticky, !seed_q && !fork_valid_i |=> ($past(fail_q) & ~fail_q) == '0)
   `CB_ASSERT(crc_lane_one_hot,
              update_valid_i |-> (lane_valid_i & crc_lanes) == (lane_valid_i & crc_lanes & one_hot))
-  `CB_ASSERT(crc_a_len_range, update_valid_i |-> a_len_i <= 8'(MaxA))
+  `CB_ASSERT(crc_a_len_range, seed_q |-> a_len_q <= 8'(MaxA))
+  `CB_ASSERT(crc_code_held, update_valid_i |-> pbch_q == pbch_i && a_len_q == a_len_i)
 `endif
 
 endmodule

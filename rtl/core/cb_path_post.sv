@@ -40,7 +40,8 @@ module cb_path_post
     output logic        [               7:0]              bits_base_o,
     output logic        [         Lanes-1:0]              lane_valid_o,
     output info_t       [         Lanes-1:0]              lane_info_o,
-    output logic        [          MaxL-1:0][  Lanes-1:0] lane_bit_o
+    output logic        [          MaxL-1:0][  Lanes-1:0] lane_bit_o,
+    output logic        [         Lanes-1:0]              read_lane_valid_o
 );
 
   localparam int unsigned LaneLog = $clog2(Lanes);
@@ -73,6 +74,7 @@ module cb_path_post
   logic [7:0] next_base;
   logic [7:0] window_base_d, window_base_q;
   info_t [Lanes-1:0] lane_info_d, lane_info_q;
+  logic [KW-1:0] k_q;
   logic [MetricW-1:0] threshold;
   logic best_found_q;
   logic [MetricW-1:0] best_metric_q;
@@ -191,12 +193,17 @@ module cb_path_post
       lane_bit_o[p] = Lanes'(info_bits[p] >> {window_q, LaneLog'(0)});
     end
     for (int unsigned q = 0; q < Lanes; q++) begin
-      if (post_q == PostBits) begin
-        lane_valid_o[q] = {window_q, LaneLog'(0)} + (WindowW + LaneLog)'(q) <
-            (WindowW + LaneLog)'(count_q);
-      end else begin
-        lane_valid_o[q] = 32'(window_base_q) + q < 32'(k_i);
-      end
+      lane_valid_o[q] = post_q == PostBits && {window_q, LaneLog'(0)} +
+          (WindowW + LaneLog)'(q) < (WindowW + LaneLog)'(count_q);
+    end
+  end
+
+  // Mark the payload lanes of the readout window
+  // The readout has lane flags of its own, against a copy of K taken while the unit is idle,
+  // because sharing the flags with the window walk put K on the CRC flags.
+  always_comb begin
+    for (int unsigned q = 0; q < Lanes; q++) begin
+      read_lane_valid_o[q] = 32'(window_base_q) + q < 32'(k_q);
     end
   end
 
@@ -222,6 +229,7 @@ module cb_path_post
       best_found_q <= 1'b0;
       best_metric_q <= '0;
       passing_found_q <= 1'b0;
+      k_q <= '0;
     end else begin
       best_found_q <= best_active_found_i;
       best_metric_q <= best_active_metric_i;
@@ -237,6 +245,9 @@ module cb_path_post
       check_valid_q <= settle_valid_q && !clear_i;
       check_chk_q <= settle_chk_q;
       check_last_q <= settle_last_q;
+      if (clear_i) begin
+        k_q <= k_i;
+      end
       if (commit_i) begin
         cls_q   <= commit_cls_i;
         level_q <= commit_level_i;
@@ -274,6 +285,7 @@ module cb_path_post
   `CB_ASSERT(post_commit_when_idle, commit_i |-> post_q == PostIdle)
   `CB_ASSERT(post_window_in_map, bits_valid_o |-> 32'(base_q) + 32'(count_q) <= MaxK)
   `CB_ASSERT(post_count_fits, commit_i |-> commit_count_i <= InfoCountW'(PeWidth))
+  `CB_ASSERT(post_k_held, !clear_i |-> k_q == k_i)
 `endif
 
 endmodule
