@@ -25,11 +25,14 @@ module cb_path_crc
     output logic  [    MaxL-1:0][MaxRntis-1:0] mask_o
 );
 
+  localparam int unsigned ALenW = 8;
+  localparam int unsigned NumLengths = 2 ** ALenW;
+
   // Fold the 24 leading ones of a DCI payload of each length into the start value
-  function automatic logic [MaxA:0][CrcW-1:0] start_values();
-    logic [MaxA:0][CrcW-1:0] values;
+  function automatic logic [NumLengths-1:0][CrcW-1:0] start_values();
+    logic [NumLengths-1:0][CrcW-1:0] values;
     values = '0;
-    for (int unsigned a = 0; a <= MaxA; a++) begin
+    for (int unsigned a = 0; a < NumLengths; a++) begin
       for (int unsigned m = 0; m < CrcW; m++) begin
         if (a + m < MaxK) begin
           values[a] ^= cb_rom_pkg::CRC_COL[a+m];
@@ -39,14 +42,14 @@ module cb_path_crc
     return values;
   endfunction
 
-  localparam logic [MaxA:0][CrcW-1:0] StartAcc = start_values();
+  localparam logic [NumLengths-1:0][CrcW-1:0] StartAcc = start_values();
 
   logic [MaxL-1:0][CrcW-1:0] acc_d, acc_q;
   logic [MaxL-1:0] fail_d, fail_q;
   logic [MaxL-1:0][MaxRntis-1:0] mask_d, mask_q;
   logic seed_q;
   logic pbch_q;
-  logic [7:0] a_len_q;
+  logic [ALenW-1:0] a_len_q;
   logic [3:0] rnti_count_q;
   logic [CrcW-1:0] start_acc;
   logic [MaxRntis-1:0] start_mask;
@@ -81,7 +84,7 @@ module cb_path_crc
   // separate banks on the seed path.
   always_comb begin
     start_acc = '0;
-    if (!pbch_q && a_len_q <= 8'(MaxA)) begin
+    if (!pbch_q) begin
       start_acc = StartAcc[a_len_q];
     end
   end
