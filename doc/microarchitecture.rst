@@ -297,11 +297,13 @@ Sorter
 Partial sums, decoded bits and CRC
    ``cb_path_psum`` keeps one copy of the left partial sums of levels 0 to 7 per path with a pointer per path and level, and forms the partial-sum input of a g chunk from the last node's decisions and the stored levels. ``cb_path_mem`` keeps the decoded info bits of each path in 22 segments of 8 bits with a pointer per path and segment. ``cb_path_crc`` keeps a 24-bit accumulator, a fail flag and an 8-bit RNTI mask per path. In the info map, a CRC bit holds the one-hot of the accumulator bit it is checked against in place of a CRC column. The CRC bits of a window are checked side by side, each against its accumulator bit and the parity of the earlier info bits of the window that feed that bit. All three copy their parents' state (or pointers) on a fork, in the same cycle as the index memory.
 
+   When a decode starts, ``cb_path_crc`` copies the PBCH flag and payload length of the plan and the RNTI count of the pair into registers of its own, and seeds every path one cycle later. The seed sets the accumulator to the start value of the payload length, which folds in the 24 leading ones of a DCI payload and is read from a table built at elaboration from the CRC columns, with an entry for every value of the 8-bit length. It also clears the fail flag and sets the RNTI mask to the pair's RNTIs, or to none for PBCH. The first commit or fork comes many cycles after the start, and an assertion checks that none meets the seed. The plan's code fields therefore drive only these copies, and the CRC flags depend on the window's lanes and decisions alone.
+
 Post-decision checks
    After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. Two stages behind the last window it samples the best metrics and checks for an early stop (every path failed, or the best metric above the checkpoint threshold of the pair's code class). The walk and the check overlap the operations of the next node. The sequencer waits only for the walk before its next fork or commit, and an early stop ends the decode whatever was forked since. The checks are skipped after the last node.
 
 Rank and result
-   After the last node the sequencer picks the best passing path, or the best path when none passes, with a tree of comparisons that gives ties to the lower slot. It then reads the winner's decoded bits one segment of 8 a cycle into the payload register and names the lowest RNTI left in its mask. The cycle count runs from the first operation to the result.
+   After the last node the sequencer picks the best passing path, or the best path when none passes, with a tree of comparisons that gives ties to the lower slot. It then reads the winner's decoded bits one segment of 8 a cycle into the payload register and names the lowest RNTI left in its mask. The readout marks its valid lanes against a copy of K that ``cb_path_post`` takes while the path unit is idle. These lane flags are kept apart from those of the window walk, which only the CRC and the decoded-bit writes use. The cycle count runs from the first operation to the result.
 
 Reset and clock
 ---------------
