@@ -40,7 +40,6 @@ module cb_pe
 
   logic               active_half_q;
   logic               res_valid_q;
-  logic [        3:0] last_level;
   logic               from_chan;
   logic [PeWidth-1:0] entry_mask;
   logic [FTableW-1:0] f_tbl;
@@ -68,8 +67,9 @@ module cb_pe
   assign res_valid_o = res_valid_q;
 
   // Decode the operation
-  assign last_level  = n_log2_i - 4'd1;
-  assign from_chan   = (op_level_i == last_level);
+  // A depth of one is the top level, read from the channel. The sequencer registers the
+  // depth, which keeps the plan's code size off the channel select.
+  assign from_chan   = (op_depth_i == DepthW'(1));
   assign lane_write  = {MaxL{op_valid_i}} & path_active_i;
   assign mem_check   = from_chan ? '0 : lane_write;
 

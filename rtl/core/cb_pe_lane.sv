@@ -5,7 +5,8 @@
 module cb_pe_lane
   import cb_pkg::*;
 #(
-    localparam int unsigned MagPairs = 1 << (2 * MagW)
+    localparam int unsigned NumMags  = 1 << MagW,
+    localparam int unsigned MagPairs = NumMags * NumMags
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -26,19 +27,48 @@ module cb_pe_lane
   // with the sign agreement bit of a and b as its sign. One lookup then serves both
   // operations, indexed by the sign agreement and the magnitude pair.
   for (genvar pe = 0; pe < PeWidth; pe++) begin : g_pe
-    logic              a_sign;
-    logic              b_sign;
-    logic [2*MagW-1:0] mag_pair;
-    logic              half;
-    logic [IndexW-1:0] entry;
-    logic              sign;
+    logic                            a_sign;
+    logic                            b_sign;
+    logic                            half;
+    logic [NumMags-1:0]              a_hot;
+    logic [NumMags-1:0]              b_hot;
+    logic [        1:0][NumMags-1:0] row_hot;
+    logic [NumMags-1:0][ IndexW-1:0] row;
+    logic [ IndexW-1:0]              entry;
+    logic                            sign;
 
     assign a_sign = a_i[pe][IndexW-1];
     assign b_sign = b_i[pe][IndexW-1];
-    assign mag_pair = {a_i[pe][MagW-1:0], b_i[pe][MagW-1:0]};
-    assign half = a_sign ^ b_sign ^ (op_g_i && !psum_i[pe]);
+    assign half   = a_sign ^ b_sign ^ (op_g_i && !psum_i[pe]);
 
-    assign entry = lut_i[half][mag_pair];
+    // Decode the magnitudes to one-hot
+    // Each index memory output would otherwise select a whole level of the 128-entry mux,
+    // so the decode is placed first and every select line drives a handful of gates.
+    always_comb begin
+      for (int unsigned mag = 0; mag < NumMags; mag++) begin
+        a_hot[mag] = a_i[pe][MagW-1:0] == MagW'(mag);
+        b_hot[mag] = b_i[pe][MagW-1:0] == MagW'(mag);
+        row_hot[0][mag] = a_hot[mag] && !half;
+        row_hot[1][mag] = a_hot[mag] && half;
+      end
+    end
+
+    // Pick the row by half and a, then the entry by b
+    always_comb begin
+      row = '0;
+      for (int unsigned side = 0; side < 2; side++) begin
+        for (int unsigned a_mag = 0; a_mag < NumMags; a_mag++) begin
+          for (int unsigned b_mag = 0; b_mag < NumMags; b_mag++) begin
+            row[b_mag] |= lut_i[side][a_mag*NumMags+b_mag] & {IndexW{row_hot[side][a_mag]}};
+          end
+        end
+      end
+      entry = '0;
+      for (int unsigned b_mag = 0; b_mag < NumMags; b_mag++) begin
+        entry |= row[b_mag] & {IndexW{b_hot[b_mag]}};
+      end
+    end
+
     assign sign = (op_g_i && b_sign) ^ entry[IndexW-1];
 
     assign result_o[pe] = entry_mask_i[pe] ? {sign, entry[MagW-1:0]} : '0;
