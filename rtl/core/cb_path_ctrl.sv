@@ -149,6 +149,10 @@ module cb_path_ctrl
   logic [MaxL-1:0][MetricW-1:0] zero_sum_d, zero_sum_q;
   logic zero_part_valid_q;
 
+  // Children of each slot, by decided bit
+  logic [MaxL-1:0][1:0][PeWidth-1:0] child_beta_d, child_beta_q;
+  logic [MaxL-1:0][1:0][MetricW-1:0] child_delta_d, child_delta_q;
+
   // Sorter input
   logic sort_go_d, sort_go_q;
   logic [NumCands-1:0] cand_valid_d, cand_valid_q;
@@ -260,22 +264,73 @@ module cb_path_ctrl
     end
   end
 
+  // Prepare the children of every slot
+  // The partial sums and next flip cost of a child are formed for both bits of every parent
+  // and registered while the sorter runs, so a fork step only selects them by the sorted
+  // parent and bit. In the first step of a node the order unit's outputs stand in for
+  // order_q, flip_q and beta_q. The order and costs load only in the cycle before the list
+  // arrives, and the post-decision checks may still read beta_q of the node before.
+  always_comb begin
+    logic [MaxL-1:0][PosW-1:0] order;
+    logic [MaxL-1:0][MetricEntryW-1:0] flip;
+    logic [PeWidth-1:0] parent_beta;
+    logic [PeWidth-1:0] step_hot;
+    logic [PeWidth-1:0] first_hot;
+    logic [StepW-1:0] next_step;
+
+    next_step = step_q + 1'b1;
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      order = lead_step_q ? ranked_order_i[p] : order_q[p];
+      flip = lead_step_q ? ranked_penalty_i[p] : flip_q[p];
+      parent_beta = lead_step_q ? ranked_beta_i[p] : beta_q[p];
+      step_hot = PeWidth'(1) << order[step_q];
+      first_hot = PeWidth'(1) << order[0];
+
+      case (node_i.cls)
+        NODE_LEAF: begin
+          child_beta_d[p][0] = '0;
+          child_beta_d[p][1] = PeWidth'(1);
+        end
+        NODE_REP: begin
+          child_beta_d[p][0] = '0;
+          child_beta_d[p][1] = PeWidth'((64'(1) << node_size) - 1);
+        end
+        NODE_RATE1: begin
+          child_beta_d[p][0] = parent_beta;
+          child_beta_d[p][1] = parent_beta ^ step_hot;
+        end
+        default: begin
+          child_beta_d[p][0] = parent_beta;
+          child_beta_d[p][1] = parent_beta ^ step_hot ^ first_hot;
+        end
+      endcase
+
+      // Offer the next flip of the node
+      if (node_i.cls == NODE_SPC) begin
+        child_delta_d[p][0] = flip_delta(flip[next_step], flip[0], toggled_q[p]);
+        child_delta_d[p][1] = flip_delta(flip[next_step], flip[0], !toggled_q[p]);
+      end else begin
+        child_delta_d[p][0] = MetricW'(flip[next_step]);
+        child_delta_d[p][1] = MetricW'(flip[next_step]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    child_beta_q  <= child_beta_d;
+    child_delta_q <= child_delta_d;
+  end
+
   // Best metrics for early termination and the final choice
   assign best_active  = find_best(active_q, pm_q);
   assign best_passing = find_best(active_q & ~fail_i, pm_q);
 
   // Sequence the decode
   always_comb begin
-    logic [PosW-1:0] first_pos;
-    logic [PosW-1:0] step_pos;
     logic [PathIdxW-1:0] parent;
-    logic [PeWidth-1:0] parent_beta;
     logic [StepW-1:0] next_step;
 
-    first_pos = '0;
-    step_pos = '0;
     parent = '0;
-    parent_beta = '0;
     state_d = state_q;
     node_idx_d = node_idx_q;
     offset_d = offset_q;
@@ -503,44 +558,19 @@ module cb_path_ctrl
       lead_step_d = 1'b0;
       for (int unsigned s = 0; s < MaxL; s++) begin
         parent = sorted_parent_i[s];
-        // Take the first step's decisions from the order unit, not beta_q, because the
-        // post-decision checks may still read beta_q for the node before.
-        parent_beta = lead_step_q ? ranked_beta_i[parent] : beta_q[parent];
-        first_pos = order_q[parent][0];
-        step_pos = order_q[parent][step_q];
         fork_parent_o[s] = sorted_keep_i[s] ? parent : PathIdxW'(s);
         pm_d[s] = sorted_metric_i[s];
         order_d[s] = order_q[parent];
         flip_d[s] = flip_q[parent];
-        toggled_d[s] = toggled_q[parent];
-        unique case (node_i.cls)
-          NODE_LEAF: beta_d[s] = PeWidth'(sorted_bit_i[s]);
-          NODE_REP:  beta_d[s] = sorted_bit_i[s] ? PeWidth'((64'(1) << node_size) - 1) : '0;
-          NODE_RATE1: begin
-            beta_d[s] = parent_beta ^ (PeWidth'(sorted_bit_i[s]) << step_pos);
-          end
-          default: begin
-            beta_d[s] = parent_beta;
-            if (sorted_bit_i[s]) begin
-              beta_d[s][step_pos] = ~beta_d[s][step_pos];
-              beta_d[s][first_pos] = ~beta_d[s][first_pos];
-              toggled_d[s] = ~toggled_q[parent];
-            end
-          end
-        endcase
+        beta_d[s] = child_beta_q[parent][sorted_bit_i[s]];
+        toggled_d[s] = toggled_q[parent] ^ (node_i.cls == NODE_SPC && sorted_bit_i[s]);
 
-        // Offer the next flip of the node
         cand_valid_d[2*s] = sorted_keep_i[s];
         cand_valid_d[2*s+1] = sorted_keep_i[s];
         cand_base_d[2*s] = sorted_metric_i[s];
         cand_base_d[2*s+1] = sorted_metric_i[s];
         cand_delta_d[2*s] = '0;
-        if (node_i.cls == NODE_SPC) begin
-          cand_delta_d[2*s+1] =
-              flip_delta(flip_q[parent][next_step], flip_q[parent][0], toggled_d[s]);
-        end else begin
-          cand_delta_d[2*s+1] = MetricW'(flip_q[parent][next_step]);
-        end
+        cand_delta_d[2*s+1] = child_delta_q[parent][sorted_bit_i[s]];
       end
       if (step_q != step_last_q) begin
         step_d = next_step;
@@ -778,6 +808,8 @@ module cb_path_ctrl
   `CB_ASSERT(ctrl_list_size, start_i |-> list_size_i != LIST_NONE)
   `CB_ASSERT(ctrl_op_depth, state_q == StIssue |-> op_depth_q == DepthW'(n_log2_i - op_level_q))
   `CB_ASSERT(ctrl_node_level_settled, state_q == StResult |-> node_level_q == level)
+  `CB_ASSERT(ctrl_children_settled,
+             apply_now |-> child_beta_q === child_beta_d && child_delta_q === child_delta_d)
   `CB_ASSERT(
       ctrl_best_settled,
       state_q == StSelect |-> best_active_q === best_active && best_passing_q === best_passing)
