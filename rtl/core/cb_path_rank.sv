@@ -33,19 +33,23 @@ module cb_path_rank
     logic two;
   } seen_t;
 
+  typedef seen_t [PosW:0] span_seen_t;
+
   logic [MaxL-1:0][PeWidth-1:0][KeyW-1:0] key;
   logic [MaxL-1:0][PeWidth-1:0][PosW:0] rank_d, rank_q;
   logic [MaxL-1:0][PeWidth-1:0][MagW-1:0] mag_q;
   logic [MaxL-1:0][PeWidth-1:0] hard_d, hard_q;
   logic [MaxL-1:0] flip_first_q;
   logic stage_valid_q;
+  logic [MaxL-1:0][PosW:0] span_hot;
   logic [MaxL-1:0][MaxL-1:0][PosW-1:0] order_d;
   logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] penalty_d;
   logic [MaxL-1:0][PeWidth-1:0] beta_d;
 
-  // Say whether one or at least two positions are set
-  function automatic seen_t count_seen(input logic [PeWidth-1:0] hits);
+  // Say whether one or at least two positions are set, among the first 2^l for every l
+  function automatic span_seen_t count_seen(input logic [PeWidth-1:0] hits);
     seen_t stage[2*PeWidth-1];
+    span_seen_t spans;
     for (int unsigned i = 0; i < PeWidth; i++) begin
       stage[PeWidth-1+i].any = hits[i];
       stage[PeWidth-1+i].two = 1'b0;
@@ -54,7 +58,10 @@ module cb_path_rank
       stage[n].any = stage[2*n+1].any | stage[2*n+2].any;
       stage[n].two = stage[2*n+1].two | stage[2*n+2].two | (stage[2*n+1].any & stage[2*n+2].any);
     end
-    return stage[0];
+    for (int unsigned span = 0; span <= PosW; span++) begin
+      spans[span] = stage[(1<<(PosW-span))-1];
+    end
+    return spans;
   endfunction
 
   // Key each position by magnitude, past the node size last
@@ -72,20 +79,52 @@ module cb_path_rank
     end
   end
 
+  // Find the span of each node
+  // The lane mask of a node always covers the first 2^l positions, so a one-hot of l
+  // can pick among counts taken over every such span.
+  always_comb begin
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      for (int unsigned span = 0; span <= PosW; span++) begin
+        span_hot[p][span] = lane_used_i[p][(1<<span)-1];
+        if (span < PosW) begin
+          span_hot[p][span] &= !lane_used_i[p][(1<<(span+1))-1];
+        end
+      end
+    end
+  end
+
   // Take the two smallest magnitudes and the parity at once
   // The first fork step only needs the costs of o_0 and o_1, and those depend on the
-  // magnitudes alone, so the candidates can be formed before the order is known.
+  // magnitudes alone, so the candidates can be formed before the order is known. The
+  // counts and parities are taken over every span and the node's span is picked last,
+  // which keeps the lane mask off the front of the path to the candidate registers.
   always_comb begin
+    span_seen_t [NumMags-1:0] span_seen;
     seen_t [NumMags-1:0] seen;
     logic [PeWidth-1:0] hits;
+    logic [PeWidth-1:0] signs;
+    logic [PosW:0] span_parity;
     logic [MagW-1:0] first_mag;
     logic [MagW-1:0] second_mag;
     for (int unsigned p = 0; p < MaxL; p++) begin
       for (int unsigned m = 0; m < NumMags; m++) begin
         for (int unsigned i = 0; i < PeWidth; i++) begin
-          hits[i] = key[p][i] == KeyW'(m);
+          hits[i] = alpha_i[p][i][MagW-1:0] == MagW'(m);
         end
-        seen[m] = count_seen(hits);
+        span_seen[m] = count_seen(hits);
+        seen[m] = '0;
+        for (int unsigned span = 0; span <= PosW; span++) begin
+          seen[m] |= span_seen[m][span] & {$bits(seen_t) {span_hot[p][span]}};
+        end
+      end
+
+      for (int unsigned i = 0; i < PeWidth; i++) begin
+        signs[i] = alpha_i[p][i][IndexW-1];
+      end
+      lead_parity_o[p] = 1'b0;
+      for (int unsigned span = 0; span <= PosW; span++) begin
+        span_parity[span] = ^(signs & PeWidth'((64'(1) << (1 << span)) - 1));
+        lead_parity_o[p] |= span_parity[span] && span_hot[p][span];
       end
 
       first_mag = MagW'(NumMags - 1);
@@ -103,7 +142,6 @@ module cb_path_rank
 
       lead_penalty_o[p][0] = metric_tbl_i[first_mag];
       lead_penalty_o[p][1] = metric_tbl_i[second_mag];
-      lead_parity_o[p] = ^hard_d[p];
     end
   end
 
@@ -210,7 +248,19 @@ module cb_path_rank
     end
   end
 
+  logic [MaxL-1:0] lanes_in_span;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      lanes_in_span[p] = 1'b0;
+      for (int unsigned span = 0; span <= PosW; span++) begin
+        lanes_in_span[p] |= lane_used_i[p] == PeWidth'((64'(1) << (1 << span)) - 1);
+      end
+    end
+  end
+
   `CB_ASSERT(rank_level_fits, in_valid_i |-> level_i <= 4'(PosW))
+  `CB_ASSERT(rank_lanes_in_span, in_valid_i |-> &lanes_in_span)
   `CB_ASSERT(rank_no_overlap, in_valid_i |-> !stage_valid_q)
   `CB_ASSERT(rank_lead_matches, out_valid_o |-> lead_matches)
 `endif
