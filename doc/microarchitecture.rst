@@ -278,7 +278,7 @@ Code plan
    ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. The size and class of the largest terminal node that starts at each leaf position are worked out from the info mask, and the sizes are registered before the walk begins, so each step of the walk only selects the size at its offset and adds it. The checkpoint marks and the last node are found by comparing the offset with the marked leaf above the node level, which needs no carry. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
 
 PE array
-   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. The 3-bit clamp is applied to the tables of the depth before they reach the lanes (see the table copy below). The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory.
+   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. A PE decodes both magnitudes to one-hot first. The sign bit and the magnitude of a pick a row of eight entries, and the magnitude of b picks the entry, so each select line of the index memory drives only a few gates. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. The 3-bit clamp is applied to the tables of the depth before they reach the lanes (see the table copy below). The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory. The top level is recognized by a depth of one, which the sequencer registers, so the plan's code size is not in front of the channel select.
 
 Table copy
    ``cb_pe_tcopy`` keeps two halves, each with the mode flag (3-bit indices), the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The quantizer thresholds stay in ``cb_quant``. The halves are not selected on reading. Writes go to the idle registers, and the swap pulse exchanges the contents of the two halves, so that the tables reach the LUTs straight from registers. A write in the swap cycle lands in the half that becomes active. The f and g magnitudes of the selected depth are clamped to 3 in 3-bit mode on the table side of the LUTs, off the index path through the lanes. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.
@@ -287,7 +287,9 @@ Index memory and lazy copy
    ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
 
 Sequencer
-   ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the two half-lane penalty sums of ``cb_path_pen``, added beside the base metric, and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
+   ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the two half-lane penalty sums of ``cb_path_pen``, added beside the base metric, and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. It counts the magnitudes and takes the parity over each of the six spans of 1 to 32 positions and picks the node's span last, so the lane mask is not in front of the counts. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
+
+   While the sorter runs, the sequencer registers for every path the partial sums and the next flip cost that a child would take with either bit (``child_beta_q`` and ``child_delta_q``). A fork step then only selects them by the sorted parent and bit. In the first step of a node they are formed from the outputs of the order unit, because ``order_q`` and ``flip_q`` are loaded only one cycle before the sorted list arrives. An assertion checks at every fork step that the registered values still match their inputs.
 
    The penalty and order units read one metric table, a register in ``cb_path`` that is loaded with the table of the node's depth n - λ one cycle after the node is read from the plan, with the 3-bit clamp folded in. This is the same timing as the lane masks, so the table is in place when the node's first indices arrive, and it cannot change before the node commits. The three thresholds of the pair's code class are registered the same way, from the class of the active plan half, and change only at a swap.
 
@@ -315,7 +317,7 @@ Timing and area
 
 The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of both builds, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage. The plan tree registers the node size of every leaf position ahead of its walk, the CRC checks the eight lanes of a window side by side, and the index memory decodes its pointers to copies ahead of the level select.
 
-Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap and clamps on the table side, so no half select and no clamp lie on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` every register-to-register path of the PE array and the path unit has at least 22 ps of slack. The worst path of the core is in the plan's tree walk (``u_plan.u_tree.offset_q`` to ``node_q``), which still misses the clock by 61 ps. No layout has been run.
+Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap and clamps on the table side, so no half select and no clamp lie on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. Three more followed, again with every cycle count kept. The PE lanes decode their magnitudes to one-hot before the lookup, and the index memory's channel select follows the registered operation depth. The sequencer registers the children of every path while the sorter runs, so a fork step only selects them. The order unit picks the node's lane span after its counts instead of masking the positions first. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` the whole core now meets the clock with 136 ps. Its worst path runs from the operation level of the sequencer through the index memory and a lane lookup back into the index memory. No layout has been run.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
