@@ -71,6 +71,9 @@ module cb_sched
   localparam logic [2:0] FullCount = 3'(QueueDepth);
   localparam logic [7:0] PbchALen = 8'd32;
   localparam logic [7:0] MaxALenLevel1 = 8'(LlrsPerUnit - CrcW);
+  localparam int unsigned ExpiryLowW = DeadlineW / 2;
+  localparam int unsigned ExpiryHighW = DeadlineW - ExpiryLowW;
+  localparam logic [DeadlineW-1:0] AheadCycles = DeadlineW'(2);
 
   // Queued job, everything but its candidates
   typedef struct packed {
@@ -103,6 +106,13 @@ module cb_sched
 
   // Deadlines and claims
   logic [DeadlineW-1:0] now_q;
+  logic [DeadlineW-1:0] now_ahead_q;
+  logic [DeadlineW-1:0] deadline_full;
+  logic [ExpiryLowW:0] expiry_low_sum;
+  logic [ExpiryLowW-1:0] expiry_low_q;
+  logic expiry_carry_q;
+  logic [ExpiryHighW-1:0] ahead_high_q;
+  logic [ExpiryHighW-1:0] deadline_high_q;
   logic [DeadlineW-1:0] staged_expiry_q;
   logic [QueueDepth-1:0] queue_valid;
   logic [QueueDepth-1:0] expired_d, expired_q;
@@ -235,13 +245,42 @@ module cb_sched
     end
   end
 
-  // Add the deadline one cycle ahead, so the queue write takes a register. The staged
-  // deadline is written at least one cycle before any doorbell is accepted.
+  // Keep a second counter two cycles ahead for the deadline sum. It leaves now_q
+  // to the expiry compares, whose fan-out grows with the reorder buffer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_ahead_q <= AheadCycles;
+    end else begin
+      now_ahead_q <= now_ahead_q + 1'b1;
+    end
+  end
+
+  // Add the deadline in two halves over the two cycles before the queue write.
+  // This relies on the staged deadline holding still for two cycles before a
+  // doorbell is accepted, which the check and the register block guarantee.
+  assign deadline_full = DeadlineW'(staged_deadline);
+  assign expiry_low_sum = {1'b0, now_ahead_q[ExpiryLowW-1:0]} + {1'b0, deadline_full[ExpiryLowW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expiry_carry_q <= 1'b0;
+      expiry_low_q <= '0;
+      ahead_high_q <= '0;
+      deadline_high_q <= '0;
+    end else begin
+      {expiry_carry_q, expiry_low_q} <= expiry_low_sum;
+      ahead_high_q <= now_ahead_q[DeadlineW-1:ExpiryLowW];
+      deadline_high_q <= deadline_full[DeadlineW-1:ExpiryLowW];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staged_expiry_q <= '0;
     end else begin
-      staged_expiry_q <= now_q + DeadlineW'(staged_deadline) + DeadlineW'(1);
+      staged_expiry_q <= {
+        ahead_high_q + deadline_high_q + ExpiryHighW'(expiry_carry_q), expiry_low_q
+      };
     end
   end
 
@@ -724,7 +763,10 @@ module cb_sched
 
   // Check the queue, the dispatch handshake and the slot counters
   `CB_ASSERT(CountInRange, count_q <= FullCount)
-  `CB_ASSERT(DeadlineSettledAtAccept, accept |-> $stable(staged_deadline))
+  `CB_ASSERT(DeadlineSettledAtAccept, accept |-> $stable(staged_deadline)
+                                      && (staged_deadline == $past(staged_deadline, 2)))
+  `CB_ASSERT(ExpiryIsDeadlineAhead,
+             accept && staged_job.expires |-> staged_expiry_q == now_q + deadline_full)
   `CB_ASSERT(NoAcceptWhenFull, accept |-> count_q != FullCount)
   `CB_ASSERT(NoStagingWhenFull, stage_we_i |-> count_q != FullCount)
   `CB_ASSERT(JobEndWhileBound, job_end |-> bound_q || head_skip)

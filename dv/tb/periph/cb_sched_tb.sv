@@ -12,7 +12,8 @@ module cb_sched_tb #(
   localparam int unsigned DoorbellCycles = 32;
   localparam int unsigned QueueWaitCycles = 20000;
   localparam int unsigned ResetWaitCycles = 2000;
-  localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned WatchdogCycles = 300000;
+  localparam logic [30:0] LongDeadline = 31'h0001_fff0;
 
   logic clk;
   logic rst_n;
@@ -968,6 +969,26 @@ module cb_sched_tb #(
       $display("cb_sched_tb: deadline after the queue entry was reused, %0d aborted",
                aborted_records - start_aborted);
     end
+
+    // Deadline above 16 bits whose low half carries, with pairs held in the cores
+    start_skipped = skipped_records;
+    start_aborted = aborted_records;
+    extra_core_latency = LongDeadline + 1000;
+    job = valid_job(NumCores + 2);
+    job.deadline = LongDeadline;
+    post_job(job, 1'b0, 1'b0);
+    wait_cycles(LongDeadline - 100);
+    if (aborted_records != start_aborted || skipped_records != start_skipped) begin
+      fail("long deadline ended pairs early");
+    end
+    wait_idle();
+    extra_core_latency = 0;
+    if (aborted_records - start_aborted != NumCores || skipped_records - start_skipped != 2) begin
+      fail($sformatf("long deadline gave %0d aborted and %0d skipped, expected %0d and 2",
+                     aborted_records - start_aborted, skipped_records - start_skipped, NumCores));
+    end
+    $display("cb_sched_tb: deadline of %0d cycles, %0d aborted, %0d skipped", LongDeadline,
+             aborted_records - start_aborted, skipped_records - start_skipped);
   endtask
 
   // Doorbell refusals for live tags, owed fill tags and staging errors
