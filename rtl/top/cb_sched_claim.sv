@@ -23,8 +23,16 @@ module cb_sched_claim
 );
 
   logic [QueueDepth-1:0] waiting;
+  logic [QueueDepth-1:0] holding;
+  logic [QueueDepth-1:0][QueueIdxW-1:0] rank;
+  logic [QueueDepth-1:0][QueueDepth-1:0] ahead_of;
+  logic [QueueDepth-1:0][QueueDepth-1:0] behind_of;
+  logic [QueueDepth-1:0][QueueDepth-1:0] same_tag;
+  logic [QueueDepth-1:0] pick_onehot;
   logic pick;
   logic [QueueIdxW-1:0] pick_idx;
+  logic [FillTagW-1:0] pick_tag;
+  logic [QueueDepth-1:0] ahead_mask;
   logic [ClaimCountW-1:0] ahead;
   logic [QueueDepth-1:0] behind;
 
@@ -34,40 +42,50 @@ module cb_sched_claim
   logic [QueueIdxW-1:0] claim_pos_q;
   logic [QueueDepth-1:0] claim_behind_q;
 
+  // Order the entries by their distance from the head
+  always_comb begin
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      rank[entry] = QueueIdxW'(QueueIdxW'(entry) - head_i);
+    end
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      for (int unsigned other = 0; other < QueueDepth; other++) begin
+        ahead_of[entry][other]  = rank[other] < rank[entry];
+        behind_of[entry][other] = rank[other] > rank[entry];
+        same_tag[entry][other]  = fill_tag_i[other] == fill_tag_i[entry];
+      end
+    end
+  end
+
   // Pick the oldest expired job that still holds a claim on its fill
-  assign waiting = valid_i & expired_i & open_i;
+  assign holding = valid_i & open_i;
+  assign waiting = holding & expired_i;
 
   always_comb begin
-    pick = 1'b0;
-    pick_idx = head_i;
-    for (int unsigned offset = 0; offset < QueueDepth; offset++) begin
-      if (!pick && waiting[QueueIdxW'(head_i+QueueIdxW'(offset))]) begin
-        pick = 1'b1;
-        pick_idx = QueueIdxW'(head_i + QueueIdxW'(offset));
-      end
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      pick_onehot[entry] = waiting[entry] && ((waiting & ahead_of[entry]) == '0);
     end
   end
 
-  // Count the open claims on the same fill tag ahead of it, mark those behind
+  // Count the open claims on the same fill tag ahead of it, mark those behind.
+  // Every entry forms its own masks and the pick selects one, so no compare
+  // waits for the picked tag.
   always_comb begin
-    logic past;
-    ahead  = '0;
+    pick_idx = '0;
+    pick_tag = '0;
+    ahead_mask = '0;
     behind = '0;
-    past   = 1'b0;
-    for (int unsigned offset = 0; offset < QueueDepth; offset++) begin
-      logic [QueueIdxW-1:0] entry;
-      logic same;
-      entry = QueueIdxW'(head_i + QueueIdxW'(offset));
-      same  = valid_i[entry] && open_i[entry] && (fill_tag_i[entry] == fill_tag_i[pick_idx]);
-      if (entry == pick_idx) begin
-        past = 1'b1;
-      end else if (same && !past) begin
-        ahead = ahead + 1'b1;
-      end else if (same) begin
-        behind[entry] = 1'b1;
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      if (pick_onehot[entry]) begin
+        pick_idx = pick_idx | QueueIdxW'(entry);
+        pick_tag = pick_tag | fill_tag_i[entry];
+        ahead_mask = ahead_mask | (holding & same_tag[entry] & ahead_of[entry]);
+        behind = behind | (holding & same_tag[entry] & behind_of[entry]);
       end
     end
   end
+
+  assign pick  = |pick_onehot;
+  assign ahead = ClaimCountW'($countones(ahead_mask));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,7 +97,7 @@ module cb_sched_claim
     end else begin
       claim_valid_q <= pick_o;
       if (pick_o) begin
-        claim_tag_q <= fill_tag_i[pick_idx];
+        claim_tag_q <= pick_tag;
         claim_ahead_q <= ahead;
         claim_pos_q <= pick_idx;
         claim_behind_q <= behind;
@@ -96,6 +114,7 @@ module cb_sched_claim
   assign claim_behind_o = claim_behind_q;
 
   `CB_ASSERT(PickWaiting, pick_o |-> waiting[pick_idx_o])
+  `CB_ASSERT(OnePick, $onehot0(pick_onehot))
   `CB_ASSERT(AheadInRange, pick_o |-> 32'(ahead) < QueueDepth)
 
 endmodule
