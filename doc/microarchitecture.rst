@@ -207,6 +207,8 @@ The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs
 Deadlines and abort
    A 32-bit cycle counter runs from reset. An accepted job stores its expiry cycle, the counter at acceptance plus ``JOB_DEADLINE``, in its queue entry. The pair register copies it from the head job, and every reorder entry from the pair register, so that a deadline still acts after the queue entry has been freed or reused. Each of these holders compares its expiry with the counter and keeps an expired flag, and an ``ABORT`` sets the flag of every holder whose job tag equals the abort tag. Since the counter is one bit wider than a deadline, a compare matches exactly once. The expired flag of a pair that leaves the pair register in the cycle of its expiry or abort is passed straight into its reorder entry.
 
+   The expiry is added before the doorbell is accepted, so the queue entry is written from a register. The sum starts from a second counter that runs two cycles ahead of the first, which leaves the first counter to the expiry compares, whose number grows with the reorder buffer. The low 16 bits of that counter and of the staged deadline are added and registered with their carry, and the high halves are added with the carry in the next cycle. The sum therefore uses the deadline of two cycles before the acceptance. That is the accepted deadline, because no staging write is performed in the doorbell cycle or during the two cycles of the check. Assertions check that the staged deadline is unchanged over those cycles and that the expiry at acceptance equals the counter plus the deadline. A doorbell check of one cycle would need a sum of one cycle again.
+
    A pair whose job has expired is not dispatched. It leaves the pair register into a reorder entry that is already complete with status skipped, at most one a cycle, and the pairs behind it are enumerated the same way. The reorder buffer drives ``kill_mask_o`` bit r while entry r is allocated, expired and waiting for its result, and every core ends the pair it holds under a set bit. A result is written as the core returns it, so a pair that finished before the kill took effect keeps its result. ``evt_aborted_o`` is pulsed one cycle after a record with status aborted or skipped leaves the reorder buffer.
 
 Fill claims
@@ -233,6 +235,8 @@ Fill claims
    * - ``claim_behind_o``
      - 4
      - queue entries behind it that name the same tag and have not bound a fill or been claimed
+
+Each queue entry compares its fill tag with those of the other entries and forms two masks of the open claims with the same tag, one of the entries ahead of it and one of those behind it in queue order. The order comes from each entry's distance to the head. The pick of the oldest waiting entry is one-hot and selects the masks of one entry, and the claim count is the number of bits set in its mask of entries ahead. No tag compare waits for the pick.
 
 Tag liveness and the doorbell check
    ``cb_sched_live`` keeps the job tags whose last record has left the reorder buffer, pushed at that record and popped at the job-done event of ``cb_out``. Because jobs complete in order, it is a FIFO. It holds nine tags, which is what ``cb_out`` can hold (eight buffered records, and the burst that waits for its response, which never holds two job ends), and an assertion checks that it never overflows. A job tag is live while it is in a queue entry, the pair register, a reorder entry or this FIFO. In every cycle the staged job tag is compared with all of them and the staged fill tag with the owed-fill list and the claim on its way, and both results are registered. The decision cycle of the doorbell check uses the values from the cycle before it, so a job whose write response arrives during the check can still refuse the tag. The staging-error level is sampled in the doorbell cycle. The result is the first that applies of full (2), staging error (6), header (3), live tag (4), owed fill tag (5) and accepted (1).

@@ -257,7 +257,7 @@ module cb_sched
 
   // Add the deadline in two halves over the two cycles before the queue write.
   // This relies on the staged deadline holding still for two cycles before a
-  // doorbell is accepted, which the check and the register block guarantee.
+  // doorbell is accepted, which the doorbell check guarantees.
   assign deadline_full = DeadlineW'(staged_deadline);
   assign expiry_low_sum = {1'b0, now_ahead_q[ExpiryLowW-1:0]} + {1'b0, deadline_full[ExpiryLowW-1:0]};
 
