@@ -1275,6 +1275,9 @@
       "drain": test_drain();
       "drain_abort": test_drain_abort();
       "reset_abort": test_reset_abort();
+      "code_mix": test_code_mix();
+      "code_first": test_code_first();
+      "code_class": test_code_class();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -4,8 +4,10 @@ TOP_TB := dv/tb/top
 TOP_TB_BUILD := $(BUILD_DIR)/toptb
 TOP_TB_IMAGES := $(TOP_TB_BUILD)/images
 TOP_TB_FRAMES := dv/tests/cases/top/frames.txt
+TOP_TB_CODE_FRAMES := dv/tests/cases/top/code_frames.txt
 TOP_TB_DPI := $(TOP_TB)/cb_top_tb.cpp $(sort $(wildcard dv/model/cbm/cbm_*.cpp))
-TOP_TB_ARGS = +images=$(TOP_TB_IMAGES) +frames=$(TOP_TB_FRAMES) +seed=$(SEED)
+TOP_TB_ARGS = +images=$(TOP_TB_IMAGES) +frames=$(TOP_TB_FRAMES) +code_frames=$(TOP_TB_CODE_FRAMES) \
+  +seed=$(SEED)
 
 # Testbench parameters of each build, from the build list of the top-level Makefile
 TOP_BUILD ?= small
@@ -13,9 +15,9 @@ top_params = $(addprefix -G ,$(PARAMS_$(1)))
 top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $(call top_params,$(1)))
 
 # CI sets, the small one split in two runs that make -j2 can overlap
-TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort,regs_abort,owed,tag_reuse,refusal_order,abort_active
-TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3,abort_queued,abort_backpressure,drain,drain_abort
-TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space,abort_sweep,deadline_reuse,drain,abort_active
+TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort,regs_abort,owed,tag_reuse,refusal_order,abort_active,code_mix
+TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3,abort_queued,abort_backpressure,drain,drain_abort,code_first,code_class
+TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space,abort_sweep,deadline_reuse,drain,abort_active,code_mix,code_first,code_class
 TOP_TESTS_LONG := throughput16,random
 
 # Every abort, deadline, owed-fill, drain and refusal test, one simulation each so that a hang
@@ -25,7 +27,7 @@ TOP_TESTS_LARGE_ABORT := abort_sweep,deadline_reuse,abort_active,abort_queued,dr
 
 TESTS += top-test top-large-test
 
-.PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames
+.PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames top-code-frames
 .PHONY: top-large-test top-large-throughput top-verilator coverage
 .PHONY: top-abort-test top-large-abort-test
 
@@ -40,6 +42,10 @@ top-images: $(TOP_TB_IMAGES)/boundaries.txt
 # Rewrite the committed frames (not part of a normal run)
 top-frames:
 	$(PYTHON) $(TOP_TB)/make_frames.py --output $(TOP_TB_FRAMES)
+
+# Rewrite the committed corner frames of the code tests (not part of a normal run)
+top-code-frames:
+	$(PYTHON) $(TOP_TB)/make_code_frames.py --output $(TOP_TB_CODE_FRAMES)
 
 top-smoke: top-images
 	@echo "test: top-level smoke ($(TOP_BUILD) build), seed $(SEED)"
