@@ -323,6 +323,20 @@
     return size == CodePbch ? 32 : (size < 12 ? 12 : size);
   endfunction
 
+  // Load set 15 and the forced set only, because 16 loads a reset made the large build's run
+  // slow. Boundaries of 0 make every chosen set 15.
+  task automatic code_tables(int forced_set);
+    logic [15:0] mask = 16'h8000;
+    load_set(15, image_ib4[15]);
+    if (forced_set >= 0 && forced_set != 15) begin
+      load_set(forced_set, image_ib4[forced_set]);
+      mask[forced_set] = 1'b1;
+    end
+    for (int b = 1; b <= 15; b++) set_boundary(b, 0);
+    commit(mask);
+    check_table_registers();
+  endtask
+
   // First pair after a quiet reset and after a reset in mid-traffic
   task automatic test_code_first();
     code_extreme_t extremes[$];
@@ -333,7 +347,8 @@
     code_extremes(extremes);
     foreach (extremes[e]) begin
       note($sformatf("quiet reset, then %s", extremes[e].label));
-      start_block(3);
+      start_block(-1);
+      code_tables(extremes[e].forced_set);
       code_clear();
       fill = code_first_fill();
       desc = code_extreme_job(extremes[e], 112 + e);
@@ -360,7 +375,7 @@
       first_cycle_access(fill, desc.fill_tag);
       setup_ring(40'h02_2000_0000, 6);
       reg_write(RegIrqEnable, 32'h3);
-      setup_tables(3);
+      code_tables(extremes[e].forced_set);
       while (stream_busy) @(posedge clk);
       stage(desc);
       post(fill, job);
