@@ -148,7 +148,8 @@
 
   function automatic void code_report();
     string line = "";
-    foreach (code_transitions[key]) line = {line, $sformatf(" [%s] %0d", key, code_transitions[key])};
+    foreach (code_transitions[key])
+      line = {line, $sformatf(" [%s] %0d", key, code_transitions[key])};
     note($sformatf("%0d decodes, transitions:%s", code_decodes, line));
   endfunction
 
