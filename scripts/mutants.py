@@ -21,6 +21,12 @@ UNIT_DIRS = ("rtl/top", "rtl/front", "rtl/core")
 COLUMNS = ("id", "file", "line", "unit", "class", "operator", "old", "new",
            "test", "status", "waiver")
 
+# Miters of a mutated module against the original, one .sby file a module, and the
+# planted changes that each miter must catch
+MITER_DIR = REPO / "dv" / "formal" / "mutants"
+CONTROLS = MITER_DIR / "controls.tsv"
+CONTROL_COLUMNS = ("id", "file", "line", "old", "new")
+
 # Test of each unit; cb_csr, cb_tbl and cb_top run only in the top-level test
 UNIT_TESTS = {
     "cb_csr": "top-test",
@@ -732,12 +738,119 @@ def print_table(rows, results, skipped):
         print("* waived or proved equivalent, see the table")
 
 
+def read_controls():
+    lines = CONTROLS.read_text().splitlines()
+    if tuple(lines[0].split("\t")) != CONTROL_COLUMNS:
+        sys.exit(f"mutants: {CONTROLS} has an unexpected header")
+    return {fields[0]: dict(zip(CONTROL_COLUMNS, fields))
+            for fields in (line.split("\t") for line in lines[1:] if line.strip())}
+
+
+def miter_config(template, mutant):
+    """The .sby text of template with its files made absolute and the mutant added."""
+    text = []
+    section = None
+    for line in template.read_text().splitlines():
+        if line.startswith("["):
+            section = line.strip()
+        elif section == "[files]" and line.strip():
+            line = str((template.parent / line.strip()).resolve())
+        text.append(line)
+    if section != "[files]":
+        sys.exit(f"mutants: {template} must end with its [files] section")
+    text.append(f"{mutant.name} {mutant}")
+    return "\n".join(text) + "\n"
+
+
+def run_sby(folder, config, task, timeout):
+    """Status word of one sby task (PASS, FAIL, ERROR, UNKNOWN or TIMEOUT) and its log."""
+    command = ["sby", "-f", "-d", str(folder / task), config.name, task]
+    with open(folder / f"{task}.log", "w") as log:
+        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "TIMEOUT", (folder / f"{task}.log").read_text()
+    status_file = folder / task / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    return status, (folder / f"{task}.log").read_text()
+
+
+def prove_with_miter(row, module, template, args):
+    """Prove a row equivalent, or show that the miter catches its control change."""
+    change = row
+    task = "prove"
+    if args.control:
+        controls = read_controls()
+        if row["id"] not in controls:
+            print(f"mutants: no control for {row['id']} in {CONTROLS.relative_to(REPO)}")
+            return 1
+        change = controls[row["id"]]
+        task = "control"
+    folder = WORK / f"{task}_{row['id']}"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+
+    # Apply the change to a copy of the module and rename it for the miter
+    source = (REPO / change["file"]).read_text()
+    line = locate(source, int(change["line"]), change["old"])
+    if line is None:
+        print(f"mutants: {row['id']} {task} line is gone from {change['file']}")
+        return 1
+    changed = apply_mutation(source, line, change["old"], change["new"])
+    changed, count = re.subn(rf"^module\s+{module}\b", f"module {module}_mutant", changed,
+                             count=1, flags=re.MULTILINE)
+    if count != 1:
+        print(f"mutants: no module {module} in {change['file']}")
+        return 1
+    mutant = folder / f"{module}_mutant.sv"
+    mutant.write_text(changed)
+    config = folder / template.name
+    config.write_text(miter_config(template, mutant))
+
+    # Run the miter
+    print(f"mutants: {task} {row['id']}, {change['file']}:{line} against the original "
+          f"in the miter {template.relative_to(REPO)}", flush=True)
+    print(f"     - {change['old']}")
+    print(f"     + {change['new']}", flush=True)
+    started = time.monotonic()
+    status, log = run_sby(folder, config, task, args.timeout)
+    seconds = time.monotonic() - started
+    for text in log.splitlines():
+        if "summary:" in text and "Elapsed" not in text:
+            print("  " + text.split("summary:", 1)[1].strip())
+    where = (folder / task).relative_to(REPO)
+    if task == "prove":
+        verdict = {"PASS": "equivalent", "FAIL": "NOT equivalent"}.get(status, f"undecided ({status})")
+        print(f"mutants: {row['id']} {verdict} in {seconds:.0f} s, log in {where}")
+        return 0 if status == "PASS" else 1
+    verdict = {"FAIL": "difference found", "PASS": "NOT caught"}.get(status, f"undecided ({status})")
+    print(f"mutants: {row['id']} control {verdict} in {seconds:.0f} s, log in {where}")
+    return 0 if status == "FAIL" else 1
+
+
 def command_prove(args):
     rows = {row["id"]: row for row in read_table()}
     if args.id not in rows:
         print(f"mutants: no row {args.id}")
         return 1
     row = rows[args.id]
+    module = Path(row["file"]).stem
+    template = MITER_DIR / f"{module}.sby"
+    if template.exists():
+        if shutil.which("sby") is None:
+            print("mutants: sby not found on PATH")
+            return 1
+        return prove_with_miter(row, module, template, args)
+    if args.control:
+        print(f"mutants: {module} has no miter, so {row['id']} has no control")
+        return 1
+
+    # Other modules are compared whole by eqy
     folder = WORK / f"prove_{row['id']}"
     export_rtl(folder / "gate", None)
     gold = REPO / "rtl"
@@ -751,7 +864,6 @@ def command_prove(args):
     target.write_text(apply_mutation(source, line, row["old"], row["new"]))
 
     # Compare the mutated module with the original, partition by partition
-    module = Path(row["file"]).stem
     # The RAM wrappers instantiate the macros, whose models are not in the file list
     macro_models = " ".join(str(path) for path in sorted((gold / "macro_models").glob("*.sv")))
     sections = []
@@ -833,8 +945,13 @@ def main():
     run.add_argument("--write-table", action="store_true",
                      help="store the status in the table and drop rows that are gone")
 
-    prove = commands.add_parser("prove", help="prove a row equivalent to the original with eqy")
+    prove = commands.add_parser("prove", help="prove a row equivalent to the original, in its "
+                                "module's miter where there is one and with eqy otherwise")
     prove.add_argument("id")
+    prove.add_argument("--control", action="store_true",
+                       help="run the miter on the row's control change, which it must catch")
+    prove.add_argument("--timeout", type=float, default=1200.0,
+                       help="seconds before a miter run is stopped and fails")
     prove.add_argument("--depth", type=int, default=2)
     prove.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
 

@@ -20,3 +20,19 @@ mutants:
 mutants-all:
 	@echo "test: every mutant in the table"
 	$(PYTHON) $(MUTANT_SCRIPT) run --jobs $(MUTANT_JOBS)
+
+# Miters of the surviving mutants against the original, outside CI. Each control is a
+# planted change of the same register that its miter must report as a difference.
+MUTANT_PROOFS := m37 m41
+
+.PHONY: mutants-prove $(addprefix mutants-prove-,$(MUTANT_PROOFS)) \
+  $(addprefix mutants-control-,$(MUTANT_PROOFS))
+
+mutants-prove: $(addprefix mutants-prove-,$(MUTANT_PROOFS)) $(addprefix mutants-control-,$(MUTANT_PROOFS))
+	@echo "mutants-prove: $(words $(MUTANT_PROOFS)) proved equivalent, $(words $(MUTANT_PROOFS)) controls caught"
+
+$(addprefix mutants-prove-,$(MUTANT_PROOFS)): mutants-prove-%:
+	$(PYTHON) $(MUTANT_SCRIPT) prove $*
+
+$(addprefix mutants-control-,$(MUTANT_PROOFS)): mutants-control-%:
+	$(PYTHON) $(MUTANT_SCRIPT) prove $* --control

@@ -1,0 +1,29 @@
+[tasks]
+prove
+control
+
+[options]
+prove: mode prove
+prove: depth 3
+control: mode bmc
+control: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+prove: read_slang -D SYNTHESIS -I . --top cb_sched_miter cb_pkg.sv cb_miter_pkg.sv cb_ram_sp_cut.sv cb_sched_stage_cut.sv cb_sched_claim_cut.sv cb_sched_live_cut.sv cb_sched_rob.sv cb_sched.sv cb_sched_mutant.sv cb_sched_miter.sv
+control: read_slang -D SYNTHESIS -D MITER_OUTPUTS_ONLY -I . --top cb_sched_miter cb_pkg.sv cb_miter_pkg.sv cb_ram_sp_cut.sv cb_sched_stage_cut.sv cb_sched_claim_cut.sv cb_sched_live_cut.sv cb_sched_rob.sv cb_sched.sv cb_sched_mutant.sv cb_sched_miter.sv
+prep -top cb_sched_miter
+
+[files]
+../../../rtl/include/cb_assert.svh
+../../../rtl/pkg/cb_pkg.sv
+../../../rtl/top/cb_sched_rob.sv
+../../../rtl/top/cb_sched.sv
+cb_miter_pkg.sv
+cb_ram_sp_cut.sv
+cb_sched_stage_cut.sv
+cb_sched_claim_cut.sv
+cb_sched_live_cut.sv
+cb_sched_miter.sv
