@@ -762,6 +762,18 @@ def miter_config(template, mutant):
     return "\n".join(text) + "\n"
 
 
+def miter_tasks(template):
+    """Task names of an .sby file, in file order."""
+    names = []
+    section = None
+    for line in template.read_text().splitlines():
+        if line.startswith("["):
+            section = line.strip()
+        elif section == "[tasks]" and line.split():
+            names.append(line.split()[0])
+    return names
+
+
 def run_sby(folder, config, task, timeout):
     """Status word of one sby task (PASS, FAIL, ERROR, UNKNOWN or TIMEOUT) and its log."""
     command = ["sby", "-f", "-d", str(folder / task), config.name, task]
@@ -812,25 +824,36 @@ def prove_with_miter(row, module, template, args):
     config = folder / template.name
     config.write_text(miter_config(template, mutant))
 
-    # Run the miter
+    # Run the miter's tasks for this change, one build after the other
+    tasks = [name for name in miter_tasks(template) if name.startswith(task)]
+    if not tasks:
+        print(f"mutants: {template.relative_to(REPO)} has no {task} task")
+        return 1
     print(f"mutants: {task} {row['id']}, {change['file']}:{line} against the original "
           f"in the miter {template.relative_to(REPO)}", flush=True)
     print(f"     - {change['old']}")
     print(f"     + {change['new']}", flush=True)
-    started = time.monotonic()
-    status, log = run_sby(folder, config, task, args.timeout)
-    seconds = time.monotonic() - started
-    for text in log.splitlines():
-        if "summary:" in text and "Elapsed" not in text:
-            print("  " + text.split("summary:", 1)[1].strip())
-    where = (folder / task).relative_to(REPO)
-    if task == "prove":
-        verdict = {"PASS": "equivalent", "FAIL": "NOT equivalent"}.get(status, f"undecided ({status})")
-        print(f"mutants: {row['id']} {verdict} in {seconds:.0f} s, log in {where}")
-        return 0 if status == "PASS" else 1
-    verdict = {"FAIL": "difference found", "PASS": "NOT caught"}.get(status, f"undecided ({status})")
-    print(f"mutants: {row['id']} control {verdict} in {seconds:.0f} s, log in {where}")
-    return 0 if status == "FAIL" else 1
+    failures = 0
+    for name in tasks:
+        print(f"mutants: {row['id']} {name} started", flush=True)
+        started = time.monotonic()
+        status, log = run_sby(folder, config, name, args.timeout)
+        seconds = time.monotonic() - started
+        for text in log.splitlines():
+            if "summary:" in text and "Elapsed" not in text:
+                print("  " + text.split("summary:", 1)[1].strip())
+        where = (folder / name).relative_to(REPO)
+        if task == "prove":
+            verdict = {"PASS": "equivalent",
+                       "FAIL": "NOT equivalent"}.get(status, f"undecided ({status})")
+            failures += status != "PASS"
+        else:
+            verdict = {"FAIL": "difference found",
+                       "PASS": "NOT caught"}.get(status, f"undecided ({status})")
+            failures += status != "FAIL"
+        print(f"mutants: {row['id']} {name} {verdict} in {seconds:.0f} s, log in {where}",
+              flush=True)
+    return 1 if failures else 0
 
 
 def command_prove(args):

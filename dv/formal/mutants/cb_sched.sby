@@ -1,5 +1,6 @@
 [tasks]
-prove
+prove_small prove
+prove_large prove
 control
 
 [options]
@@ -12,7 +13,8 @@ control: depth 24
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -I . --top cb_sched_miter cb_pkg.sv cb_miter_pkg.sv cb_ram_sp_cut.sv cb_sched_stage_cut.sv cb_sched_claim_cut.sv cb_sched_live_cut.sv cb_sched_rob.sv cb_sched.sv cb_sched_mutant.sv cb_sched_miter.sv
+prove_small: read_slang -D SYNTHESIS -I . --top cb_sched_miter cb_pkg.sv cb_miter_pkg.sv cb_ram_sp_cut.sv cb_sched_stage_cut.sv cb_sched_claim_cut.sv cb_sched_live_cut.sv cb_sched_rob.sv cb_sched.sv cb_sched_mutant.sv cb_sched_miter.sv
+prove_large: read_slang -D SYNTHESIS -I . -G NumCores=4 -G RobEntries=16 --top cb_sched_miter cb_pkg.sv cb_miter_pkg.sv cb_ram_sp_cut.sv cb_sched_stage_cut.sv cb_sched_claim_cut.sv cb_sched_live_cut.sv cb_sched_rob.sv cb_sched.sv cb_sched_mutant.sv cb_sched_miter.sv
 control: read_slang -D SYNTHESIS -D MITER_OUTPUTS_ONLY -I . --top cb_sched_miter cb_pkg.sv cb_miter_pkg.sv cb_ram_sp_cut.sv cb_sched_stage_cut.sv cb_sched_claim_cut.sv cb_sched_live_cut.sv cb_sched_rob.sv cb_sched.sv cb_sched_mutant.sv cb_sched_miter.sv
 prep -top cb_sched_miter
 
