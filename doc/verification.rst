@@ -263,7 +263,9 @@ Mutants
 
 ``scripts/mutants.py`` keeps one-line RTL faults in ``dv/mutants/table.tsv``, each with its old and new text and the test that must catch it. The first draw gave 30 rows, 15 in control logic and 15 in the datapath. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds. A draw can be kept to chosen files (``--paths``) and to the lines new or changed since a revision (``--since``). Rows m32 to m41 were drawn that way with seed 2, five control and five datapath, from the lines of the abort, owed-fill and drain logic in ``cb_sched``, ``cb_sched_rob``, ``cb_sched_claim``, ``cb_sched_live``, ``cb_sched_stage``, ``cb_llr_in``, ``cb_csr``, ``cb_core`` and ``cb_core_slice`` changed since the commit that specified that logic. The core slice rows are checked by ``core-slice``.
 
-``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. ``mutants.py prove ID`` checks a survivor against the original unit with eqy. Every unit with rows is in CI.
+``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. Every unit with rows is in CI.
+
+``mutants.py prove ID`` proves a survivor equivalent to the original. Where the row's module has a miter (``cb_core_slice`` and ``cb_sched``), the original and the mutated module run side by side from reset with the blocks around the mutated register cut to free outputs shared by both copies, and their outputs and the inputs of every cut block are compared in every cycle. The proof is unbounded. ``mutants.py prove ID --control`` runs the same miter on a planted change of the register's next-state line, which it must report as a difference. ``make mutants-prove`` runs both miter proofs and both controls outside CI and took 4 minutes with ``-j2`` on a shared machine. Other modules are compared whole with eqy. The scope, clock model and cut points of each miter are given in Formal proofs, section Mutant miters.
 
 .. list-table::
    :header-rows: 1
@@ -274,10 +276,10 @@ Mutants
      - 34. m15 (abort pulse of ``cb_csr``) and m32 to m40 were run row by row after the others, and m32, m33 and m34 only after the fixes to their tests listed below.
    * - proved equivalent by eqy
      - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``)
+   * - proved equivalent in a miter
+     - m37 (reset value of ``wake_ack_q`` in ``cb_core_slice``, by PDR with ``cb_core`` cut and both clocks modelled), m41 (reset value of ``pair_expired_q`` in ``cb_sched``, by k-induction at depth 3 in both builds with the reorder buffer kept and the staging, claim, live-tag and candidate-RAM blocks cut). Each reset value is overwritten before the logic reads it.
    * - waived
      - m26 (both arms of the 3-bit metric clamp select the same entry at magnitude 3, and eqy did not finish on the whole path unit), m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read)
-   * - survived, known issue
-     - m37 (reset value of ``wake_ack_q`` in ``cb_core_slice``, overwritten at the first edge of the running core clock before ``StWaking`` can read it), m41 (reset value of ``pair_expired_q`` in ``cb_sched``, overwritten in the first cycle and read only with ``pair_valid_q`` set). By this reasoning no sequence can observe either one, but ``mutants.py prove m41`` did not finish in 8 minutes, m37 was not tried, and no waiver is left.
 
 Three of the new rows first failed in ways that were not a kill. The LLR ingest test waited for ever on ``tready`` and on an active fill, and its random owed run was bounded by a cycle counter that does not advance there, so m32, m34 and m39 timed out after reporting errors. The test now fails after 100,000 cycles of either wait and counts its own loop steps. The core slice test did not check the wake-up latency, so m33 survived. It now fails when a core leaves ``StWaking`` after fewer than two cycles. The file-list rewrite for copied RTL turned the slice test's define into a path, so ``core-slice`` could not run on a mutant until the Makefile left define lines alone.
 
@@ -372,6 +374,9 @@ Make targets
      - no
    * - ``mutants-all``
      - every row of the mutant table, whatever its unit
+     - no
+   * - ``mutants-prove``
+     - the miter proofs of m37 and m41 and their controls
      - no
    * - ``synth``
      - synthesis of one unit or build with area and timing reports
