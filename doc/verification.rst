@@ -49,7 +49,7 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - slot model of the interface specification: normal, orphan, lost, overlong and partial fills, binding, release and gathers from up to four cores
    * - ``dv/tb/periph/cb_sched_tb.sv``
      - ``cb_sched``, both builds
-     - reference pair list from the rules for invalid pairs, fake cores with different latencies so that results finish out of order, header and full refusals, back-to-back jobs
+     - reference pair list from the rules for invalid pairs, fake cores with different latencies so that results finish out of order, header and full refusals, back-to-back jobs. A directed case gives a job a deadline of 131,056 cycles (0x1FFF0), whose low half makes the expiry sum carry into the high half at almost every acceptance cycle, and holds its first pairs in the cores, which must see their kill bits from the cycle after the expiry and not before
    * - ``dv/tb/periph/cb_out_tb.sv``
      - ``cb_out``
      - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst. A directed case runs a ring of 16 with ``RING_THRESH`` 12 and nine records unread, where the next eight must leave as a burst of 7, and every phase fails when a buffered record waits 12 cycles while the ring has a free entry and nothing is outstanding.
