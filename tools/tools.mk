@@ -12,6 +12,9 @@ SIM_RANDOM_INIT ?=
 # Compile and run a testbench: file list, top, seed, C/C++ files for DPI
 sim_run = $(SIM) sim $(SIM_FLAGS) $(SIM_RANDOM_INIT) -F $(1) $(4) --top $(2) --seed $(3)
 
+# Gate-level simulation
+include tools/netlist.mk
+
 # Synthesis and its lint
 SYN ?= gatesyn
 CLOCK_PORT ?= clk_i

@@ -1,0 +1,6 @@
+# Gate-level simulation options
+
+# Run a netlist or cell model from X without timing: file list, top, seed, extra
+# files and options, cell model files (modules taken only where instantiated)
+netlist_sim_run = $(SIM) sim $(SIM_FLAGS) -nospecify $(addprefix -v ,$(5)) \
+  -F $(1) $(4) --top $(2) --seed $(3)
