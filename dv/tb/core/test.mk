@@ -19,7 +19,7 @@ $(CORE_BUILD)/cases_%.txt: $(CORE_TB)/gen_core_cases.py $(CBM_DIR)/test_cbm.py d
 core_sim = $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(1),$(CORE_DPI) $(CORE_DPI_FLAGS) \
   +cases=$(call core_cases,$(1),$(2)) +budget=$(CORE_BUDGET) $(3))
 
-.PHONY: core-test core-saved core-long core-verilator core-kill core-slice
+.PHONY: core-test core-saved core-long core-verilator core-kill core-slice core-slice-icg
 
 # A few hundred pairs, under two minutes
 core-test: $(call core_cases,$(SEED),$(CORE_PAIRS))
@@ -41,6 +41,17 @@ core-slice: $(call core_cases,$(SEED),$(CORE_PAIRS))
 	$(call sim_run,$(CORE_TB)/cb_core_slice_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
 	  +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) +budget=$(CORE_BUDGET) \
 	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS))
+
+# The same run with the kit's own model of the clock-gate cell behind cb_clock_gate
+core-slice-icg: $(call core_cases,$(SEED),$(CORE_PAIRS)) $(NETLIST_GATE_LIST)
+	@echo "test: cb_core_slice with the ASAP7 clock-gate cell model, seed $(SEED), $(CORE_PAIRS) pairs"
+	@$(call netlist_need,$(ASAP7_SEQ_MODELS))
+	$(call netlist_sim_run,$(NETLIST_GATE_LIST),cb_core_tb,$(SEED),+incdir+$(CORE_TB) \
+	  $(CORE_TB)/cb_core_slice_tb.sv $(CORE_DPI) $(CORE_DPI_FLAGS) \
+	  +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) +budget=$(CORE_BUDGET) \
+	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS),$(ASAP7_SEQ_MODELS))
+
+TESTS += core-slice-icg
 
 # Pair sequences kept from earlier failures
 CORE_SAVED := $(wildcard dv/tests/cases/core_*.txt)
