@@ -1,6 +1,9 @@
 # Gate-level simulation options
 
+NETLIST_SIM_THREADS ?= 2
+
 # Run a netlist or cell model from X without timing: file list, top, seed, extra
 # files and options, cell model files (modules taken only where instantiated)
-netlist_sim_run = $(SIM) sim $(SIM_FLAGS) -nospecify $(addprefix -v ,$(5)) \
-  -F $(1) $(4) --top $(2) --seed $(3)
+netlist_sim_run = $(SIM) sim $(SIM_FLAGS) -nospecify \
+  --threads $(NETLIST_SIM_THREADS) --build-threads $(NETLIST_SIM_THREADS) \
+  $(addprefix -v ,$(5)) -F $(1) $(4) --top $(2) --seed $(3)
