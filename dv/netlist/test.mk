@@ -18,17 +18,60 @@ netlist_need = for file in $(1); do \
     test -f $$file || { echo "error: $$file not found" >&2; exit 1; }; \
   done
 
-# Simulation list of the RTL with the synthesis view of the clock-gate wrapper
+# Simulation list of the RTL with the synthesis view of the clock-gate wrapper, written on
+# every run because RTL_ROOT can point it at a copy of the RTL
 NETLIST_GATE_LIST := $(NETLIST_BUILD)/cb_sim_gate_cell.f
 NETLIST_GATE_WRAPPER := $(abspath $(NETLIST_DIR)/cb_clock_gate_cell.sv)
+NETLIST_RTL := $(abspath $(RTL_ROOT))
 
-$(NETLIST_GATE_LIST): rtl/cb.f rtl/cb_sim.f
+.PHONY: netlist-gate-list
+$(NETLIST_GATE_LIST): netlist-gate-list
 	@mkdir -p $(@D)
-	@echo "+incdir+$(CURDIR)/rtl" > $@.tmp
-	@sed -E -e '/^\s*(\/\/.*)?$$/d' -e 's:^[+]incdir[+]:&$(CURDIR)/rtl/:' \
+	@echo "+incdir+$(NETLIST_RTL)" > $@.tmp
+	@sed -E -e '/^\s*(\/\/.*)?$$/d' -e 's:^[+]incdir[+]:&$(NETLIST_RTL)/:' \
 	  -e 's:^common/cb_clock_gate[.]sv$$:$(NETLIST_GATE_WRAPPER):' \
-	  -e '/^[+\/]/!s:^:$(CURDIR)/rtl/:' rtl/cb.f >> $@.tmp
-	@sed -E -e '/^\s*(\/\/.*)?$$/d' -e '/^-F /d' -e 's:^:$(CURDIR)/rtl/:' rtl/cb_sim.f >> $@.tmp
+	  -e '/^[+\/]/!s:^:$(NETLIST_RTL)/:' $(RTL_ROOT)/cb.f >> $@.tmp
+	@sed -E -e '/^\s*(\/\/.*)?$$/d' -e '/^-F /d' -e 's:^:$(NETLIST_RTL)/:' $(RTL_ROOT)/cb_sim.f >> $@.tmp
 	@grep -qx '$(NETLIST_GATE_WRAPPER)' $@.tmp \
-	  || { echo "error: common/cb_clock_gate.sv is not listed in rtl/cb.f" >&2; exit 1; }
+	  || { echo "error: common/cb_clock_gate.sv is not listed in $(RTL_ROOT)/cb.f" >&2; exit 1; }
 	@mv $@.tmp $@
+
+# Top-level tests on the synthesized netlist
+NETLIST_SIM_BUILD ?= small
+NETLIST_SIM_TESTS ?= smoke
+NETLIST_SYN_THREADS ?= 2
+NETLIST_SYNTH := $(BUILD_DIR)/synth/cb_top_$(NETLIST_SIM_BUILD)/cb_top.v
+NETLIST_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_netlist.v
+netlist_comma := ,
+NETLIST_LOG := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_$(subst $(netlist_comma),_,$(NETLIST_SIM_TESTS)).log
+NETLIST_SOURCES := rtl/cb.f $(wildcard rtl/*/*.sv rtl/include/*.svh) $(SDC) tools/synth.tcl
+
+# Synthesize again only when the RTL, constraints or script changed
+$(NETLIST_SYNTH): $(NETLIST_SOURCES)
+	$(MAKE) --no-print-directory synth TOP=cb_top SYNTH_BUILD=$(NETLIST_SIM_BUILD) \
+	  SYN_THREADS=$(NETLIST_SYN_THREADS)
+
+# Rename the netlist module, so that the shell in this folder can take the name cb_top
+$(NETLIST_MODULE): $(NETLIST_SYNTH)
+	@mkdir -p $(@D)
+	@echo "netlist: renaming the top module of $<"
+	@sed -E '0,/^module cb_top\(/s//module cb_top_netlist(/' $< > $@.tmp
+	@grep -q '^module cb_top_netlist(' $@.tmp || { echo "error: no module cb_top in $<" >&2; exit 1; }
+	@mv $@.tmp $@
+
+.PHONY: netlist-sim
+
+# Each output line carries the wall time, from which the run time and cycle rate are taken
+netlist-sim: $(NETLIST_MODULE) top-images
+	@echo "netlist: $(NETLIST_SIM_TESTS) on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+	@$(call netlist_need,$(ASAP7_CELL_MODELS))
+	@start=$$EPOCHREALTIME; set +e; \
+	$(call netlist_sim_run,$(NETLIST_DIR)/cb_top_netlist_tb.f,cb_top_tb,$(SEED),$(NETLIST_MODULE) \
+	  $(TOP_TB_DPI) $(call top_params,$(NETLIST_SIM_BUILD)) \
+	  $(addprefix +define+CB_NETLIST_,$(PARAMS_$(NETLIST_SIM_BUILD))) \
+	  $(TOP_TB_ARGS) +tests=$(NETLIST_SIM_TESTS),$(ASAP7_CELL_MODELS)) 2>&1 \
+	  | while IFS= read -r line; do echo "$$EPOCHREALTIME $$line"; done | tee $(NETLIST_LOG) | cut -d' ' -f2-; \
+	status=$${PIPESTATUS[0]}; set -e; \
+	tests=$$(echo $(NETLIST_SIM_TESTS) | tr ',' ' ' | wc -w); \
+	awk -v start=$$start -v status=$$status -v tests=$$tests -f $(NETLIST_DIR)/netlist_summary.awk \
+	  $(NETLIST_LOG)
