@@ -89,6 +89,7 @@ module cb_top
   longint unsigned       checked_cycles = 0;
   longint unsigned       unknown_cycles = 0;
   int unsigned           releases = 0;
+  string                 last_unknown = "";
 
   // Check the build against the synthesized one
   initial begin
@@ -178,6 +179,7 @@ module cb_top
     cycles++;
     if ($sampled(rst_ni) !== 1'b1) begin
       since_release = 0;
+      last_unknown  = "";
     end else begin
       since_release++;
     end
@@ -199,9 +201,14 @@ module cb_top
       end
       if (unknown != "") begin
         unknown_cycles++;
+      end
+
+      // Report a change of the unknown set only, to keep a stuck X from flooding the log
+      if (unknown != "" && unknown != last_unknown) begin
         $error("netlist: control outputs unknown %0d edges after reset release %0d:%s",
                since_release, releases, unknown);
       end
+      last_unknown = unknown;
     end
   end
 

@@ -38,7 +38,7 @@ $(NETLIST_GATE_LIST): netlist-gate-list
 
 # Top-level tests on the synthesized netlist
 NETLIST_SIM_BUILD ?= small
-NETLIST_SIM_TESTS ?= smoke
+NETLIST_SIM_TESTS ?= smoke,dci
 NETLIST_SYN_THREADS ?= 2
 NETLIST_SYNTH := $(BUILD_DIR)/synth/cb_top_$(NETLIST_SIM_BUILD)/cb_top.v
 NETLIST_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_netlist.v
@@ -59,19 +59,51 @@ $(NETLIST_MODULE): $(NETLIST_SYNTH)
 	@grep -q '^module cb_top_netlist(' $@.tmp || { echo "error: no module cb_top in $<" >&2; exit 1; }
 	@mv $@.tmp $@
 
-.PHONY: netlist-sim
-
-# Each output line carries the wall time, from which the run time and cycle rate are taken
-netlist-sim: $(NETLIST_MODULE) top-images
-	@echo "netlist: $(NETLIST_SIM_TESTS) on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+# Run top-level tests on a netlist and summarize: netlist, log, tests, extra plusargs. Each
+# output line carries the wall time, from which the run time and cycle rate are taken.
+define netlist_run
 	@$(call netlist_need,$(ASAP7_CELL_MODELS))
 	@start=$$EPOCHREALTIME; set +e; \
-	$(call netlist_sim_run,$(NETLIST_DIR)/cb_top_netlist_tb.f,cb_top_tb,$(SEED),$(NETLIST_MODULE) \
+	$(call netlist_sim_run,$(NETLIST_DIR)/cb_top_netlist_tb.f,cb_top_tb,$(SEED),$(1) \
 	  $(TOP_TB_DPI) $(call top_params,$(NETLIST_SIM_BUILD)) \
 	  $(addprefix +define+CB_NETLIST_,$(PARAMS_$(NETLIST_SIM_BUILD))) \
-	  $(TOP_TB_ARGS) +tests=$(NETLIST_SIM_TESTS),$(ASAP7_CELL_MODELS)) 2>&1 \
-	  | while IFS= read -r line; do echo "$$EPOCHREALTIME $$line"; done | tee $(NETLIST_LOG) | cut -d' ' -f2-; \
+	  $(TOP_TB_ARGS) +tests=$(3) $(4),$(ASAP7_CELL_MODELS)) 2>&1 \
+	  | while IFS= read -r line; do echo "$$EPOCHREALTIME $$line"; done | tee $(2) | sed -u 's/^[^ ]* //'; \
 	status=$${PIPESTATUS[0]}; set -e; \
-	tests=$$(echo $(NETLIST_SIM_TESTS) | tr ',' ' ' | wc -w); \
-	awk -v start=$$start -v status=$$status -v tests=$$tests -f $(NETLIST_DIR)/netlist_summary.awk \
-	  $(NETLIST_LOG)
+	tests=$$(echo $(3) | tr ',' ' ' | wc -w); \
+	awk -v start=$$start -v status=$$status -v tests=$$tests -f $(NETLIST_DIR)/netlist_summary.awk $(2)
+endef
+
+.PHONY: netlist-sim netlist-sim-fault
+
+netlist-sim: $(NETLIST_MODULE) top-images
+	@echo "netlist: $(NETLIST_SIM_TESTS) on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_LOG),$(NETLIST_SIM_TESTS),)
+
+# Self-test of the reset check on a copy of the netlist in which the register behind
+# s_axil_bvalid has lost its reset. The check must name that output, so the run must fail.
+NETLIST_FAULT_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_no_bvalid_reset.v
+NETLIST_FAULT_LOG := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_no_bvalid_reset.log
+
+$(NETLIST_FAULT_MODULE): $(NETLIST_MODULE)
+	@echo "netlist: tying the reset of u_csr.bvalid_q high in a copy of the netlist"
+	@sed -E -e '/^  [A-Za-z0-9_]+ \\u_csr[.]bvalid_q[$$ ]/,/^  [)];/{' \
+	  -e "s/[.]RESETN[(][^)]*[)]/.RESETN(1'b1)/" -e '}' $< > $@.tmp
+	@test "$$(diff $< $@.tmp | grep -c "^>")" = 1 \
+	  || { echo "error: not exactly one reset pin of u_csr.bvalid_q tied in $<" >&2; exit 1; }
+	@mv $@.tmp $@
+
+netlist-sim-fault: $(NETLIST_FAULT_MODULE) top-images
+	@echo "netlist: smoke on the copy without the bvalid reset, expected to fail"
+	@status=0; \
+	$(MAKE) --no-print-directory netlist-fault-run || status=$$?; \
+	if [ $$status != 0 ] && grep -q 'control outputs unknown 4 edges after reset release 1: s_axil_bvalid$$' \
+	    $(NETLIST_FAULT_LOG); then \
+	  echo "netlist: the reset check caught the missing reset"; \
+	else \
+	  echo "netlist: FAIL, the reset check did not name s_axil_bvalid" >&2; exit 1; \
+	fi
+
+.PHONY: netlist-fault-run
+netlist-fault-run:
+	$(call netlist_run,$(NETLIST_FAULT_MODULE),$(NETLIST_FAULT_LOG),smoke,+watchdog=2000)
