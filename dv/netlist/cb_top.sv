@@ -83,7 +83,7 @@ module cb_top
       "irq_o"
   };
 
-  logic            [1:0] control_values[NumControls];
+  logic            [1:0] control_values     [NumControls];
   longint unsigned       since_release = 0;
   longint unsigned       cycles = 0;
   longint unsigned       checked_cycles = 0;
@@ -92,12 +92,15 @@ module cb_top
   string                 last_unknown = "";
 
   // Check the build against the synthesized one
+  localparam bit CoresMatch = NUM_CORES == `CB_NETLIST_NUM_CORES;
+  localparam bit SlotsMatch = SLOT_UNITS == `CB_NETLIST_SLOT_UNITS;
+  localparam bit EntriesMatch = ROB_ENTRIES == `CB_NETLIST_ROB_ENTRIES;
+
   initial begin
-    if (NUM_CORES != `CB_NETLIST_NUM_CORES || SLOT_UNITS != `CB_NETLIST_SLOT_UNITS
-        || ROB_ENTRIES != `CB_NETLIST_ROB_ENTRIES) begin
+    if (!(CoresMatch && SlotsMatch && EntriesMatch)) begin
       $fatal(1, "netlist: testbench build %0d/%0d/%0d is not the synthesized %0d/%0d/%0d",
-             NUM_CORES, SLOT_UNITS, ROB_ENTRIES, `CB_NETLIST_NUM_CORES,
-             `CB_NETLIST_SLOT_UNITS, `CB_NETLIST_ROB_ENTRIES);
+             NUM_CORES, SLOT_UNITS, ROB_ENTRIES, `CB_NETLIST_NUM_CORES, `CB_NETLIST_SLOT_UNITS,
+             `CB_NETLIST_ROB_ENTRIES);
     end
   end
 
@@ -155,21 +158,21 @@ module cb_top
   );
 
   assign control_values = '{
-      {1'b0, s_axis_tready},
-      {1'b0, s_axil_awready},
-      {1'b0, s_axil_wready},
-      {1'b0, s_axil_bvalid},
-      s_axil_bresp,
-      {1'b0, s_axil_arready},
-      {1'b0, s_axil_rvalid},
-      s_axil_rresp,
-      {1'b0, m_axi_awvalid},
-      {1'b0, m_axi_wvalid},
-      {1'b0, m_axi_bready},
-      {1'b0, m_axi_arvalid},
-      {1'b0, m_axi_rready},
-      {1'b0, irq_o}
-  };
+          {1'b0, s_axis_tready},
+          {1'b0, s_axil_awready},
+          {1'b0, s_axil_wready},
+          {1'b0, s_axil_bvalid},
+          s_axil_bresp,
+          {1'b0, s_axil_arready},
+          {1'b0, s_axil_rvalid},
+          s_axil_rresp,
+          {1'b0, m_axi_awvalid},
+          {1'b0, m_axi_wvalid},
+          {1'b0, m_axi_bready},
+          {1'b0, m_axi_arvalid},
+          {1'b0, m_axi_rready},
+          {1'b0, irq_o}
+      };
 
   // Check the control outputs on every edge from the fixed one until the next reset. Values
   // are sampled before the edge, because cell outputs change in the same time step.

@@ -105,5 +105,5 @@ netlist-sim-fault: $(NETLIST_FAULT_MODULE) top-images
 	fi
 
 .PHONY: netlist-fault-run
-netlist-fault-run:
+netlist-fault-run: $(NETLIST_FAULT_MODULE) top-images
 	$(call netlist_run,$(NETLIST_FAULT_MODULE),$(NETLIST_FAULT_LOG),smoke,+watchdog=2000)
