@@ -107,3 +107,16 @@ netlist-sim-fault: $(NETLIST_FAULT_MODULE) top-images
 .PHONY: netlist-fault-run
 netlist-fault-run: $(NETLIST_FAULT_MODULE) top-images
 	$(call netlist_run,$(NETLIST_FAULT_MODULE),$(NETLIST_FAULT_LOG),smoke,+watchdog=2000)
+
+# Both CI sets of the top-level tests on the netlist, about half an hour
+.PHONY: netlist-sim-long netlist-sim-set-a netlist-sim-set-b
+
+netlist-sim-long: netlist-sim-set-a netlist-sim-set-b
+
+netlist-sim-set-a: $(NETLIST_MODULE) top-images
+	@echo "netlist: top-level set A on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_set_a.log,$(TOP_TESTS_A),)
+
+netlist-sim-set-b: $(NETLIST_MODULE) top-images
+	@echo "netlist: top-level set B on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_set_b.log,$(TOP_TESTS_B),+random_jobs=6)
