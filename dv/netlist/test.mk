@@ -1,0 +1,122 @@
+# Gate-level simulation with the ASAP7 cell models
+
+NETLIST_DIR := dv/netlist
+NETLIST_BUILD := $(BUILD_DIR)/netlist
+
+# Cell models of the kit, read in place
+ASAP7_CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_SEQ_MODELS := $(ASAP7_CELL_MODEL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+ASAP7_CELL_MODELS := $(addprefix $(ASAP7_CELL_MODEL_DIR)/, \
+  asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  empty.v) $(ASAP7_SEQ_MODELS)
+
+# Fail on a missing kit file: files
+netlist_need = for file in $(1); do \
+    test -f $$file || { echo "error: $$file not found" >&2; exit 1; }; \
+  done
+
+# Simulation list of the RTL with the synthesis view of the clock-gate wrapper, written on
+# every run because RTL_ROOT can point it at a copy of the RTL
+NETLIST_GATE_LIST := $(NETLIST_BUILD)/cb_sim_gate_cell.f
+NETLIST_GATE_WRAPPER := $(abspath $(NETLIST_DIR)/cb_clock_gate_cell.sv)
+NETLIST_RTL := $(abspath $(RTL_ROOT))
+
+.PHONY: netlist-gate-list
+$(NETLIST_GATE_LIST): netlist-gate-list
+	@mkdir -p $(@D)
+	@echo "+incdir+$(NETLIST_RTL)" > $@.tmp
+	@sed -E -e '/^\s*(\/\/.*)?$$/d' -e 's:^[+]incdir[+]:&$(NETLIST_RTL)/:' \
+	  -e 's:^common/cb_clock_gate[.]sv$$:$(NETLIST_GATE_WRAPPER):' \
+	  -e '/^[+\/]/!s:^:$(NETLIST_RTL)/:' $(RTL_ROOT)/cb.f >> $@.tmp
+	@sed -E -e '/^\s*(\/\/.*)?$$/d' -e '/^-F /d' -e 's:^:$(NETLIST_RTL)/:' $(RTL_ROOT)/cb_sim.f >> $@.tmp
+	@grep -qx '$(NETLIST_GATE_WRAPPER)' $@.tmp \
+	  || { echo "error: common/cb_clock_gate.sv is not listed in $(RTL_ROOT)/cb.f" >&2; exit 1; }
+	@mv $@.tmp $@
+
+# Top-level tests on the synthesized netlist
+NETLIST_SIM_BUILD ?= small
+NETLIST_SIM_TESTS ?= smoke,dci
+NETLIST_SYN_THREADS ?= 2
+NETLIST_SYNTH := $(BUILD_DIR)/synth/cb_top_$(NETLIST_SIM_BUILD)/cb_top.v
+NETLIST_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_netlist.v
+netlist_comma := ,
+NETLIST_LOG := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_$(subst $(netlist_comma),_,$(NETLIST_SIM_TESTS)).log
+NETLIST_SOURCES := rtl/cb.f $(wildcard rtl/*/*.sv rtl/include/*.svh) $(SDC) tools/synth.tcl
+
+# Synthesize again only when the RTL, constraints or script changed
+$(NETLIST_SYNTH): $(NETLIST_SOURCES)
+	$(MAKE) --no-print-directory synth TOP=cb_top SYNTH_BUILD=$(NETLIST_SIM_BUILD) \
+	  SYN_THREADS=$(NETLIST_SYN_THREADS)
+
+# Rename the netlist module, so that the shell in this folder can take the name cb_top
+$(NETLIST_MODULE): $(NETLIST_SYNTH)
+	@mkdir -p $(@D)
+	@echo "netlist: renaming the top module of $<"
+	@sed -E '0,/^module cb_top\(/s//module cb_top_netlist(/' $< > $@.tmp
+	@grep -q '^module cb_top_netlist(' $@.tmp || { echo "error: no module cb_top in $<" >&2; exit 1; }
+	@mv $@.tmp $@
+
+# Run top-level tests on a netlist and summarize: netlist, log, tests, extra plusargs. Each
+# output line carries the wall time, from which the run time and cycle rate are taken.
+define netlist_run
+	@$(call netlist_need,$(ASAP7_CELL_MODELS))
+	@start=$$EPOCHREALTIME; set +e; \
+	$(call netlist_sim_run,$(NETLIST_DIR)/cb_top_netlist_tb.f,cb_top_tb,$(SEED),$(1) \
+	  $(TOP_TB_DPI) $(call top_params,$(NETLIST_SIM_BUILD)) \
+	  $(addprefix +define+CB_NETLIST_,$(PARAMS_$(NETLIST_SIM_BUILD))) \
+	  $(TOP_TB_ARGS) +tests=$(3) $(4),$(ASAP7_CELL_MODELS)) 2>&1 \
+	  | while IFS= read -r line; do echo "$$EPOCHREALTIME $$line"; done | tee $(2) | sed -u 's/^[^ ]* //'; \
+	status=$${PIPESTATUS[0]}; set -e; \
+	tests=$$(echo $(3) | tr ',' ' ' | wc -w); \
+	awk -v start=$$start -v status=$$status -v tests=$$tests -f $(NETLIST_DIR)/netlist_summary.awk $(2)
+endef
+
+.PHONY: netlist-sim netlist-sim-fault
+
+netlist-sim: $(NETLIST_MODULE) top-images
+	@echo "netlist: $(NETLIST_SIM_TESTS) on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_LOG),$(NETLIST_SIM_TESTS),)
+
+# Self-test of the reset check on a copy of the netlist in which the register behind
+# s_axil_bvalid has lost its reset. The check must name that output, so the run must fail.
+NETLIST_FAULT_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_no_bvalid_reset.v
+NETLIST_FAULT_LOG := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_no_bvalid_reset.log
+
+$(NETLIST_FAULT_MODULE): $(NETLIST_MODULE)
+	@echo "netlist: tying the reset of u_csr.bvalid_q high in a copy of the netlist"
+	@sed -E -e '/^  [A-Za-z0-9_]+ \\u_csr[.]bvalid_q[$$ ]/,/^  [)];/{' \
+	  -e "s/[.]RESETN[(][^)]*[)]/.RESETN(1'b1)/" -e '}' $< > $@.tmp
+	@test "$$(diff $< $@.tmp | grep -c "^>")" = 1 \
+	  || { echo "error: not exactly one reset pin of u_csr.bvalid_q tied in $<" >&2; exit 1; }
+	@mv $@.tmp $@
+
+netlist-sim-fault: $(NETLIST_FAULT_MODULE) top-images
+	@echo "netlist: smoke on the copy without the bvalid reset, expected to fail"
+	@status=0; \
+	$(MAKE) --no-print-directory netlist-fault-run || status=$$?; \
+	if [ $$status != 0 ] && grep -q 'control outputs unknown 4 edges after reset release 1: s_axil_bvalid$$' \
+	    $(NETLIST_FAULT_LOG); then \
+	  echo "netlist: the reset check caught the missing reset"; \
+	else \
+	  echo "netlist: FAIL, the reset check did not name s_axil_bvalid" >&2; exit 1; \
+	fi
+
+.PHONY: netlist-fault-run
+netlist-fault-run: $(NETLIST_FAULT_MODULE) top-images
+	$(call netlist_run,$(NETLIST_FAULT_MODULE),$(NETLIST_FAULT_LOG),smoke,+watchdog=2000)
+
+# Both CI sets of the top-level tests on the netlist, about half an hour
+.PHONY: netlist-sim-long netlist-sim-set-a netlist-sim-set-b
+
+netlist-sim-long: netlist-sim-set-a netlist-sim-set-b
+
+netlist-sim-set-a: $(NETLIST_MODULE) top-images
+	@echo "netlist: top-level set A on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_set_a.log,$(TOP_TESTS_A),)
+
+netlist-sim-set-b: $(NETLIST_MODULE) top-images
+	@echo "netlist: top-level set B on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_set_b.log,$(TOP_TESTS_B),+random_jobs=6)
