@@ -29,6 +29,19 @@ module cb_plan_frozen
   localparam int unsigned PosW = LogMaxN + 1;
   localparam int unsigned LimitW = EW + 2;
   localparam int unsigned CodedPerCce = LlrsPerUnit;
+  localparam int unsigned NLog2W = 4;
+  localparam int unsigned AlLog2W = 3;
+  localparam int unsigned ShiftW = 4;
+  localparam int unsigned NumLimitSets = 1 << (NLog2W + AlLog2W);
+
+  typedef struct packed {
+    logic [PosW-1:0]    code_size;
+    logic [LimitW-1:0]  coded_size;
+    logic [ShiftW-1:0]  block_shift;
+    logic [LogMaxN-1:0] offset_mask;
+    logic [LimitW-1:0]  punctured;
+    logic [LimitW-1:0]  low_limit;
+  } limits_t;
 
   // Inverse of the sub-block pattern of 3GPP TS 38.212, 5.4.1.1
   function automatic logic [NumBlocks-1:0][BlockW-1:0] subblock_inverse();
@@ -41,6 +54,38 @@ module cb_plan_frozen
   endfunction
 
   localparam logic [NumBlocks-1:0][BlockW-1:0] SubblockInverse = subblock_inverse();
+
+  // Code lengths and pre-freezing limits of 3GPP TS 38.212, 5.3.1.2
+  function automatic limits_t code_limits(input logic [NLog2W-1:0] n_log2,
+                                          input logic [AlLog2W-1:0] al_log2);
+    limits_t limits;
+    logic [LimitW-1:0] code_size_x3;
+    limits.code_size = PosW'(1) << n_log2;
+    limits.coded_size = LimitW'(CodedPerCce) << al_log2;
+    code_size_x3 = LimitW'(limits.code_size) * LimitW'(3);
+    limits.block_shift = n_log2 - 4'(BlockW);
+    limits.offset_mask = LogMaxN'((limits.code_size >> BlockW) - PosW'(1));
+    limits.punctured = LimitW'(limits.code_size) - limits.coded_size;
+
+    // Only used while puncturing, where E < N and both terms stay positive
+    if (limits.coded_size << 2 >= code_size_x3) begin
+      limits.low_limit = (code_size_x3 >> 2) - (limits.coded_size >> 1);
+    end else begin
+      limits.low_limit = ((LimitW'(limits.code_size) * LimitW'(9)) >> 4) - (limits.coded_size >> 2);
+    end
+    return limits;
+  endfunction
+
+  // Tabulate the limits over every n and aggregation level code
+  function automatic limits_t [NumLimitSets-1:0] limit_table();
+    limits_t [NumLimitSets-1:0] table_entries;
+    for (int unsigned index = 0; index < NumLimitSets; index++) begin
+      table_entries[index] = code_limits(NLog2W'(index >> AlLog2W), AlLog2W'(index));
+    end
+    return table_entries;
+  endfunction
+
+  localparam limits_t [NumLimitSets-1:0] LimitTable = limit_table();
 
   logic busy_q;
   logic issue_q;
@@ -55,53 +100,27 @@ module cb_plan_frozen
   logic [MaxN-1:0] mask_q;
   logic done_q;
 
-  logic [PosW-1:0] code_size_d, code_size_q;
-  logic [LimitW-1:0] coded_size_d, coded_size_q;
-  logic [LimitW-1:0] code_size_x3;
-  logic [3:0] block_shift_d, block_shift_q;
-  logic [LogMaxN-1:0] offset_mask_d, offset_mask_q;
-  logic [LimitW-1:0] punctured_d, punctured_q;
-  logic [LimitW-1:0] low_limit_d, low_limit_q;
+  logic [NLog2W-1:0] n_log2_q;
+  logic [AlLog2W-1:0] al_log2_q;
+  limits_t limits_q;
   logic last_beat;
   logic [Lanes-1:0] eligible;
   logic [Lanes-1:0] take;
   logic [Lanes-1:0][LaneCountW-1:0] ahead;
   logic [LaneCountW-1:0] taken;
 
-  // Code lengths and pre-freezing limits of 3GPP TS 38.212, 5.3.1.2
-  assign code_size_d   = PosW'(1) << n_log2_i;
-  assign coded_size_d  = LimitW'(CodedPerCce) << al_log2_i;
-  assign code_size_x3  = LimitW'(code_size_d) * LimitW'(3);
-  assign block_shift_d = n_log2_i - 4'(BlockW);
-  assign offset_mask_d = LogMaxN'((code_size_d >> BlockW) - PosW'(1));
-  assign punctured_d   = LimitW'(code_size_d) - coded_size_d;
-
-  // Only used while puncturing, where E < N and both terms stay positive
-  always_comb begin
-    if (coded_size_d << 2 >= code_size_x3) begin
-      low_limit_d = (code_size_x3 >> 2) - (coded_size_d >> 1);
-    end else begin
-      low_limit_d = ((LimitW'(code_size_d) * LimitW'(9)) >> 4) - (coded_size_d >> 2);
-    end
-  end
-
-  // Register the limits, which hold still from the request on. This keeps the multiply and
-  // the subtractions off the eligibility check.
+  // Copy the request fields, then look the limits up a cycle later. The plan's build
+  // register fans out to about 300 loads, and the scan reads the limits no earlier
+  // than two cycles after start_i.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      code_size_q   <= '0;
-      coded_size_q  <= '0;
-      block_shift_q <= '0;
-      offset_mask_q <= '0;
-      punctured_q   <= '0;
-      low_limit_q   <= '0;
+      n_log2_q  <= '0;
+      al_log2_q <= '0;
+      limits_q  <= '0;
     end else begin
-      code_size_q   <= code_size_d;
-      coded_size_q  <= coded_size_d;
-      block_shift_q <= block_shift_d;
-      offset_mask_q <= offset_mask_d;
-      punctured_q   <= punctured_d;
-      low_limit_q   <= low_limit_d;
+      n_log2_q  <= n_log2_i;
+      al_log2_q <= al_log2_i;
+      limits_q  <= LimitTable[{n_log2_q, al_log2_q}];
     end
   end
 
@@ -150,20 +169,21 @@ module cb_plan_frozen
     logic prefrozen;
 
     // Map u index J(n) back to n, the position it is sent at
-    assign block = BlockW'(fetch_index_q[lane] >> block_shift_q);
-    assign coded_position = (LimitW'(SubblockInverse[block]) << block_shift_q)
-        | LimitW'(LogMaxN'(fetch_index_q[lane]) & offset_mask_q);
+    assign block = BlockW'(fetch_index_q[lane] >> limits_q.block_shift);
+    assign coded_position = (LimitW'(SubblockInverse[block]) << limits_q.block_shift)
+        | LimitW'(LogMaxN'(fetch_index_q[lane]) & limits_q.offset_mask);
 
     always_comb begin
       unique case (rm_mode_i)
         RM_PUNCTURE:
-        prefrozen = coded_position < punctured_q || LimitW'(fetch_index_q[lane]) < low_limit_q;
-        RM_SHORTEN: prefrozen = coded_position >= coded_size_q;
+        prefrozen = coded_position < limits_q.punctured
+            || LimitW'(fetch_index_q[lane]) < limits_q.low_limit;
+        RM_SHORTEN: prefrozen = coded_position >= limits_q.coded_size;
         default: prefrozen = 1'b0;
       endcase
     end
 
-    assign eligible[lane] = fetch_index_q[lane] < RankW'(code_size_q) && !prefrozen;
+    assign eligible[lane] = fetch_index_q[lane] < RankW'(limits_q.code_size) && !prefrozen;
   end
 
   // Count the eligible lanes ahead of each lane
@@ -238,6 +258,7 @@ module cb_plan_frozen
   `CB_ASSERT_INIT(LanesDivideRanks, (NumRanks % Lanes) == 0 && Lanes >= 1)
   `CB_ASSERT(CodeSizeInRange, busy_q |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
   `CB_ASSERT(LimitsStable, fetch_valid_q |-> $stable({n_log2_i, al_log2_i}))
+  `CB_ASSERT(LimitsLoaded, fetch_valid_q |-> limits_q == LimitTable[{n_log2_i, al_log2_i}])
   `CB_ASSERT(KFound, done_o |-> remaining_q == '0)
   `CB_ASSERT(NoStartWhileBusy, start_i |-> !busy_q || done_q)
   `CB_ASSERT_KNOWN(DoneKnown, done_o)
