@@ -279,7 +279,7 @@ Set choice and quantizer
    ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level. In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. The reserved beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it.
 
 Code plan
-   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. The size and class of the largest terminal node that starts at each leaf position are worked out from the info mask, and the sizes are registered before the walk begins, so each step of the walk only selects the size at its offset and adds it. The checkpoint marks and the last node are found by comparing the offset with the marked leaf above the node level, which needs no carry. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
+   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. The scan takes the code lengths and pre-freezing limits from a table indexed by n and the aggregation level, which is built at elaboration from the formulas of 3GPP TS 38.212, 5.3.1.2. It copies both fields when it starts and registers the table entry one cycle later, still a cycle before the first ranks are checked, so the build register and its buffer tree stay off the table. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. The size and class of the largest terminal node that starts at each leaf position are worked out from the info mask, and the sizes are registered before the walk begins, so each step of the walk only selects the size at its offset and adds it. The checkpoint marks and the last node are found by comparing the offset with the marked leaf above the node level, which needs no carry. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
 
 PE array
    ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. A PE decodes both magnitudes to one-hot first. The sign bit and the magnitude of a pick a row of eight entries, and the magnitude of b picks the entry, so each select line of the index memory drives only a few gates. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. The 3-bit clamp is applied to the tables of the depth before they reach the lanes (see the table copy below). The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory. The top level is recognized by a depth of one, which the sequencer registers, so the plan's code size is not in front of the channel select.
