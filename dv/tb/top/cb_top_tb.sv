@@ -1248,6 +1248,7 @@ module cb_top_tb #(
 
   `include "cb_top_tb_tests.svh"
   `include "cb_top_tb_abort.svh"
+  `include "cb_top_tb_sched.svh"
 
   // Test runner
   initial begin

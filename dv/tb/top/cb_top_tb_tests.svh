@@ -1275,6 +1275,12 @@
       "drain": test_drain();
       "drain_abort": test_drain_abort();
       "reset_abort": test_reset_abort();
+      "deadline_edges": test_deadline_edges();
+      "deadline_dispatch": test_deadline_dispatch();
+      "deadline_queue": test_deadline_queue();
+      "deadline_stall": test_deadline_stall();
+      "deadline_drain": test_deadline_drain();
+      "claim_order": test_claim_order();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
