@@ -133,7 +133,7 @@
       if (deadline != 0 && status <= int'(StatusEarlyTerm) && cycles > deadline)
         fail($sformatf("job %0d pair %0d completed after %0d decoder cycles, more than its deadline of %0d",
                        job, p, cycles, deadline));
-      if (deadline != 0 && status == int'(StatusAborted) && cycles > deadline + 32)
+      if (deadline != 0 && status == int'(StatusAborted) && longint'(cycles) > longint'(deadline) + 32)
         fail($sformatf("job %0d pair %0d aborted after %0d decoder cycles, deadline %0d", job, p,
                        cycles, deadline));
       if (record_class(record) != 2 && address_cycle != 0 && address_cycle < expiry)
@@ -192,8 +192,11 @@
     longint unsigned accepted;
     job_desc desc = sweep_job();
     desc.deadline = deadline;
+
+    // Stage while the fill streams, and post once it is complete
+    send_fill_background(sweep_fill, desc.fill_tag, sweep_units);
     stage_short(desc);
-    send_fill(sweep_fill, desc.fill_tag, sweep_units);
+    while (stream_busy) @(posedge clk);
     start_record_log();
     pairs = tb_staging_pairs();
     written_target = records_posted + pairs;
