@@ -119,12 +119,18 @@ Top-level testbench
      - access rules of ``ABORT``, ``OWED_CLEAR`` and ``CORE_STATUS``, owed fills, refusals with results 4, 5 and 6 in the specified order, ``OWED_CLEAR`` and eviction of the oldest owed claim
    * - ``drain``, ``drain_abort``, ``reset_abort``
      - drain of one and of every core under traffic, the online bit changed around the drain, a deadline with every core offline, abort with drain, and reset during a drain and an abort
+   * - ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``
+     - deadlines of 1 to 40 cycles, deadlines found by bisection that land on the last dispatch and the first result, deadlines on the first record's write address, the reserved bit and the largest deadline, a deadline written in the cycle before the doorbell, and a deadline landing on the doorbell of a job that reuses the expired job's queue entry
+   * - ``claim_order``
+     - ordered fill claims with earlier and later claims on one tag aborted, fills arriving late and after those of later jobs, a claim aborted with its fill in a slot or streaming in, and an orphan fill
+   * - ``deadline_stall``, ``deadline_drain``
+     - deadlines expiring while records wait for the write channel or for a write response, with the reorder buffer full, with one core offline, draining or waking
 
-For a job with a deadline or an abort, each record must equal the model's, or be aborted with the model's pair identity, A' and generation and the fixed fields that the interface specification gives, or be skipped with those fixed fields. Skipped records must close their job. Every other job must match the model exactly. ``IRQ_STATUS.ABORTED`` must be set exactly when an aborted or skipped record was written since it was cleared.
+For a job with a deadline or an abort, each record must equal the model's, or be aborted with the model's pair identity, A' and generation and the fixed fields that the interface specification gives, or be skipped with those fixed fields. Skipped records must close their job. Every other job must match the model exactly. ``IRQ_STATUS.ABORTED`` must be set exactly when an aborted or skipped record was written since it was cleared. The deadline tests add three checks for a job with a deadline of D cycles. A decoded record that was not aborted must report at most D decoder cycles, an aborted one at most D + 32, and no record whose burst address was accepted less than D cycles after the doorbell may be aborted or skipped.
 
 After the records of every test, the testbench polls ``STATUS`` until no core is busy, for at most 1,000 cycles, because a core whose pair was aborted in its front end may finish the code construction that it had started, as the interface specification allows. ``abort_active`` reaches that case.
 
-Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
+Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
 
 The tests run in the following sets.
 
@@ -137,7 +143,7 @@ The tests run in the following sets.
      - in ``make ci``
    * - ``top-test``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep`` and ``deadline_reuse``, in two runs of 19 and 13 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 22 and 15 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
      - yes
    * - ``top-large-test``
      - large
@@ -145,11 +151,11 @@ The tests run in the following sets.
      - yes
    * - ``top-abort-test``
      - small
-     - ``regs_abort``, ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, one simulator run each
+     - ``regs_abort``, ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, one simulator run each
      - no
    * - ``top-large-abort-test``
      - large
-     - ``abort_sweep``, ``deadline_reuse``, ``abort_active``, ``abort_queued``, ``drain``, ``drain_abort``, one simulator run each
+     - ``abort_sweep``, ``deadline_reuse``, ``abort_active``, ``abort_queued``, ``drain``, ``drain_abort``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, one simulator run each. The last six run on the large build only here, because each takes 40 to 80 CPU seconds there
      - no
    * - ``top-large-throughput``
      - large
