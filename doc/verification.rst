@@ -130,7 +130,7 @@ For a job with a deadline or an abort, each record must equal the model's, or be
 
 After the records of every test, the testbench polls ``STATUS`` until no core is busy, for at most 1,000 cycles, because a core whose pair was aborted in its front end may finish the code construction that it had started, as the interface specification allows. ``abort_active`` reaches that case.
 
-Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
+Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, and gives neither delay after the write's acceptance. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
 
 The tests run in the following sets.
 

@@ -269,6 +269,63 @@
     return text;
   endfunction
 
+  // Post the sweep job without a deadline and abort it, the abort presented gap cycles after the
+  // doorbell is accepted; taken is the offset that the register port allowed
+  task automatic abort_step(input int unsigned gap, output class_list_t classes,
+                            output int taken);
+    int job;
+    int pairs;
+    int generation;
+    int doorbell_resp;
+    int abort_resp;
+    longint unsigned doorbell_cycle;
+    longint unsigned abort_cycle;
+    class_list_t offsets;
+    job_desc desc = sweep_job();
+    send_fill_background(sweep_fill, desc.fill_tag, sweep_units);
+    stage_short(desc);
+    while (stream_busy) @(posedge clk);
+    start_record_log();
+    pairs = tb_staging_pairs();
+    generation = tb_tbl_generation();
+    job = tb_job_post(sweep_fill);
+    for (int p = 0; p < pairs; p++)
+      expected.push_back('{job: job, pair: p, tag: desc.tag, gen_low: generation, gen_exact: 1,
+                           may_end: 1});
+    write_pair(RegDoorbell, 32'h1, RegAbort, 32'(desc.tag), gap, doorbell_cycle, abort_cycle,
+               doorbell_resp, abort_resp);
+    if (doorbell_resp != Okay || abort_resp != Okay)
+      fail($sformatf("doorbell response %0d, abort response %0d", doorbell_resp, abort_resp));
+    jobs_accepted++;
+    records_posted += pairs;
+    job_ring_first[job] = int'(record_log_first);
+    record_log_posted = pairs;
+    wait_records(100000);
+    taken = int'(abort_cycle - doorbell_cycle);
+    check_deadline(job, taken, doorbell_cycle, classes, offsets);
+  endtask
+
+  class_list_t abort_outcome[int];
+
+  // Find the offsets K at which every abort step offsets_found the sweep
+  task automatic check_abort_offset();
+    string offsets_found = "";
+    for (int shift = -8; shift <= 8; shift++) begin
+      bit all_match = 1;
+      foreach (abort_outcome[n]) begin
+        if (!sweep_outcome.exists(n + shift) ||
+            class_text(sweep_outcome[n + shift]) != class_text(abort_outcome[n]))
+          all_match = 0;
+      end
+      if (all_match) offsets_found = {offsets_found, $sformatf(" %0d", shift)};
+    end
+    if (offsets_found == "")
+      fail("no fixed offset between abort and deadline ends every abort step as the same deadline");
+    else
+      note($sformatf("an abort N cycles after the doorbell ends the job as deadline N + K, K of:%s",
+                     offsets_found));
+  endtask
+
   // Reset, the sweep job's fill, and two runs without a deadline, the second kept as reference
   task automatic sweep_start();
     class_list_t offsets;
@@ -278,6 +335,7 @@
     sweep_units = 16;
     sweep_fill = sched_fill(sweep_units, 8, 0);
     sweep_outcome.delete();
+    abort_outcome.delete();
     stage(sweep_job());
 
     note("reference runs without a deadline");
@@ -314,6 +372,22 @@
 
     note("deadlines of 1 to 40 cycles");
     for (int deadline = 1; deadline <= 40; deadline++) sweep_step(deadline);
+
+    // The abort and the doorbell take effect a fixed number of cycles after their acceptance,
+    // which the interface leaves open up to the 8 cycles that the abort tests allow. An abort
+    // accepted N cycles after the doorbell must then end the job as the deadline N + K does,
+    // for one K of -8 to 8 in every step.
+    note("aborts 5 to 14 cycles after the doorbell against the deadlines");
+    for (int gap = 4; gap <= 13; gap++) begin
+      int taken;
+      abort_step(gap, classes, taken);
+      note($sformatf("abort %0d cycles after the doorbell: %s", taken, class_text(classes)));
+      if (!abort_outcome.exists(taken)) abort_outcome[taken] = classes;
+      else if (class_text(abort_outcome[taken]) != class_text(classes))
+        fail($sformatf("two aborts %0d cycles after the doorbell gave %s and %s", taken,
+                       class_text(abort_outcome[taken]), class_text(classes)));
+    end
+    check_abort_offset();
 
     note("reserved bit 31");
     deadline_step(32'h8000_0001, classes, offsets);
