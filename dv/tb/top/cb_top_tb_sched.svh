@@ -626,6 +626,22 @@
     expect_skipped_job(jobs[2], 2);
     check_no_input_error();
 
+    note("four claims on one tag, the first and third aborted");
+    for (int k = 0; k < 4; k++) post_claim('h2E, claim_fills[k], jobs[k]);
+    abort_job(jobs[0], tb_job_tag(jobs[0]), accepted);
+    abort_job(jobs[2], tb_job_tag(jobs[2]), accepted);
+    expect_owed(1, "first and third claims aborted");
+    send_fill(claim_fills[0], 'h2E, 8);
+    send_fill(claim_fills[1], 'h2E, 8);
+    expect_owed(1, "second owed fill not yet sent");
+    send_fill(claim_fills[2], 'h2E, 8);
+    poll(RegStatus, 32'(1 << StatusOwed), 32'h0, 2000);
+    send_fill(claim_fills[3], 'h2E, 8);
+    wait_records(100000);
+    expect_skipped_job(jobs[0], 2);
+    expect_skipped_job(jobs[2], 2);
+    check_no_input_error();
+
     note("fill complete in a slot behind a busy head, its claim aborted");
     post_blocker(blocker_fill, blocker);
     post_claim('h28, claim_fills[4], jobs[0]);
