@@ -120,7 +120,7 @@ Top-level testbench
    * - ``drain``, ``drain_abort``, ``reset_abort``
      - drain of one and of every core under traffic, the online bit changed around the drain, a deadline with every core offline, abort with drain, and reset during a drain and an abort
    * - ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``
-     - deadlines of 1 to 40 cycles, deadlines found by bisection that land on the last dispatch and the first result, deadlines on the first record's write address, the reserved bit and the largest deadline, a deadline written in the cycle before the doorbell, and a deadline landing on the doorbell of a job that reuses the expired job's queue entry
+     - deadlines of 1 to 40 cycles, aborts 5 to 14 cycles after the doorbell against them, deadlines found by bisection that land on the last dispatch and the first result, deadlines on the first record's write address, the reserved bit and the largest deadline, a deadline written in the cycle before the doorbell, and a deadline landing on the doorbell of a job that reuses the expired job's queue entry
    * - ``claim_order``
      - ordered fill claims with earlier and later claims on one tag aborted, fills arriving late and after those of later jobs, a claim aborted with its fill in a slot or streaming in, and an orphan fill
    * - ``deadline_stall``, ``deadline_drain``
@@ -147,7 +147,7 @@ The tests run in the following sets.
      - yes
    * - ``top-large-test``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``
      - yes
    * - ``top-abort-test``
      - small
@@ -155,7 +155,7 @@ The tests run in the following sets.
      - no
    * - ``top-large-abort-test``
      - large
-     - ``abort_sweep``, ``deadline_reuse``, ``abort_active``, ``abort_queued``, ``drain``, ``drain_abort``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, one simulator run each. The last six run on the large build only here, because each takes 40 to 80 CPU seconds there
+     - ``abort_sweep``, ``deadline_reuse``, ``abort_active``, ``abort_queued``, ``drain``, ``drain_abort``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, one simulator run each
      - no
    * - ``top-large-throughput``
      - large

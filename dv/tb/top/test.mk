@@ -15,12 +15,11 @@ top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $
 # CI sets, the small one split in two runs that make -j2 can overlap
 TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort,regs_abort,owed,tag_reuse,refusal_order,abort_active,deadline_edges,deadline_queue,claim_order
 TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3,abort_queued,abort_backpressure,drain,drain_abort,deadline_dispatch,deadline_stall
-TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space,abort_sweep,deadline_reuse,drain,abort_active
+TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space,abort_sweep,deadline_reuse,drain,abort_active,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall,deadline_drain
 TOP_TESTS_LONG := throughput16,random
 
 # Every abort, deadline, owed-fill, drain and refusal test, one simulation each so that a hang
-# stops only its own test. The deadline and claim tests take 40 to 80 CPU seconds each on the
-# large build, so there they run only here.
+# stops only its own test
 TOP_TESTS_ABORT := regs_abort,abort_queued,abort_active,abort_backpressure,owed,tag_reuse,refusal_order,drain,drain_abort,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall
 TOP_TESTS_LARGE_ABORT := abort_sweep,deadline_reuse,abort_active,abort_queued,drain,drain_abort,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall,deadline_drain
 
