@@ -1249,6 +1249,7 @@ module cb_top_tb #(
   `include "cb_top_tb_tests.svh"
   `include "cb_top_tb_abort.svh"
   `include "cb_top_tb_codes.svh"
+  `include "cb_top_tb_sched.svh"
 
   // Test runner
   initial begin

@@ -1278,6 +1278,12 @@
       "code_mix": test_code_mix();
       "code_first": test_code_first();
       "code_class": test_code_class();
+      "deadline_edges": test_deadline_edges();
+      "deadline_dispatch": test_deadline_dispatch();
+      "deadline_queue": test_deadline_queue();
+      "deadline_stall": test_deadline_stall();
+      "deadline_drain": test_deadline_drain();
+      "claim_order": test_claim_order();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
