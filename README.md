@@ -79,8 +79,8 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds | 90% | 96.8% of lines, 97.2% of branches (cb_tbl lines 86.3%) | `make coverage` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 34 killed, 4 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py run --ids ID`, `make mutants-prove` |
-| small build after synthesis, slow corner, 2,604 ps | no negative slack | +31 ps in the plain report, +12 ps on the synthesis tool's layout estimate (544,294 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
-| large build after synthesis, slow corner, 2,604 ps | no negative slack | -76 ps in the plain report, +5 ps on the layout estimate (2,082,867 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| small build after synthesis, slow corner, 2,604 ps | no negative slack | +108 ps in the plain report, +16 ps on the synthesis tool's layout estimate (527,147 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
+| large build after synthesis, slow corner, 2,604 ps | no negative slack | +169 ps in the plain report, +12 ps on the layout estimate (1,941,835 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
 
 The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 20,000 frames per point. The full model runs used four worker threads on a shared 8-core machine and took 1,300 s (`sweep-calibrate`), 908 s (`sweep-accuracy`), 67 s (`sweep-noise`) and 1,497 s (`sweep-falsealarm`) of wall time. The gaps per code and the calibration of the termination thresholds are in `dv/sweep/README.rst`. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated across aborts and skips, and the bank reference counts with ended pairs (see `dv/formal/README.rst`).
 
@@ -98,6 +98,5 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The accuracy targets are missed after three table designs: the 4-bit gap is 0.49 dB at AL 8, A = 12, and the 3-bit gaps are 1.10, 1.27, 0.91, 1.55 and 1.82 dB at AL 2, A = 12, AL 4, A = 12 and 140, and AL 8, A = 12 and 140. | table design |
 | The false-alarm target is not shown: 200,000 noise-only candidates per code gave 5 alarms for the floating-point decoder and 5 and 4 for the bit-exact model over the six codes, a ratio of 1.0 and 0.8 whose 95% range reaches about 4. | statistics |
 | The termination thresholds end at most 0.1% of the correct calibration decodes, but up to 0.35% of the correct 3-bit AL 2, A = 12 frames at -1.5 dB in a separate run. Code class 2 (N = 128, K of 101 and up) has no calibration code and keeps its thresholds off, and L = 4 is not calibrated. | calibration frame count |
-| The large build misses the plain synthesis report by 76 ps, from the code-field register of the plan (`active_code_q`) to the CRC fail flags of the path unit, and by 31 ps on the deadline sum of the scheduler (`staged_expiry_q`). The small build and `cb_core` meet it. | timing work continues |
 | No layout, equivalence check or netlist simulation has been run. The gated core clock has been simulated with the behavioural model of the clock-gate wrapper only. | later work |
 | The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
