@@ -72,8 +72,14 @@ read_rtl -top $top {*}$options {*}$files
 link_design $top
 read_sdc $sdc
 
+# Keep the inner stages for the equivalence checker when asked
+set synth_options {}
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  lappend synth_options -stages $::env(SYN_STAGES)
+}
+
 # Build and report
-synthesize -effort [need SYN_EFFORT]
+synthesize -effort [need SYN_EFFORT] {*}$synth_options
 write_verilog $out_dir/$top.v
 report_design_area
 report_worst_slack -max

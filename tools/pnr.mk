@@ -1,0 +1,123 @@
+# Layout and equivalence of the units
+
+ROUTER ?= /usr/local/bin/laypnr
+EQ ?= eqcheck
+PNR_UNITS ?= cb_csr cb_llr_in cb_tbl cb_out cb_quant cb_sched cb_rrec
+PNR_BUILD ?= default
+PNR_CORES ?= 2
+EQ_WALL_S ?= 1800
+
+PNR_ROOT = $(abspath $(BUILD_DIR))/pnr
+PNR_CONFIG = $(abspath syn/config.mk)
+pnr_dir = $(PNR_ROOT)/$(PNR_UNIT)
+pnr_nickname = $(PNR_UNIT)_$(PNR_BUILD)
+pnr_results = $(pnr_dir)/results/asap7/$(pnr_nickname)/base
+pnr_netlist = $(abspath $(BUILD_DIR))/synth/$(pnr_nickname)/$(PNR_UNIT).v
+pnr_eq = $(pnr_dir)/eq
+
+# Findings that leave an x in the reference
+EQ_X_FINDINGS = ^(x|undriven|full_case|parallel_case)[[:space:]]
+
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equivalence
+
+# Every unit in turn, one layout at a time, then the summary
+pnr: tools-check
+	@mkdir -p $(PNR_ROOT)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr: unit $$unit"; \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	echo "pnr: summary"; \
+	$(PYTHON) syn/pnr_check.py --summary $(PNR_ROOT) $(PNR_UNITS) | tee $(PNR_ROOT)/summary.txt; \
+	test $${PIPESTATUS[0]} -eq 0 || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED, see the table above" >&2; fi; \
+	exit $$status
+
+# One unit: synthesis, layout and its check, then equivalence of the routed netlist
+pnr-unit:
+	@test -n "$(PNR_UNIT)" || { echo "error: set PNR_UNIT" >&2; exit 1; }
+	@rm -rf $(pnr_dir)
+	@mkdir -p $(pnr_eq)/in
+	@status=0; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-synth \
+	  || { echo "fail synthesis" > $(pnr_dir)/equivalence.txt; exit 1; }; \
+	synthesized=$$(date +%s); \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	routed=$$(date +%s); \
+	if [ -f $(pnr_results)/6_final.v ]; then \
+	  $(MAKE) --no-print-directory pnr-equivalence || status=1; \
+	else \
+	  echo "pnr: $(PNR_UNIT) has no routed netlist, so equivalence fails" >&2; \
+	  echo "fail no routed netlist" > $(pnr_dir)/equivalence.txt; \
+	  status=1; \
+	fi; \
+	checked=$$(date +%s); \
+	echo "$$((synthesized - start))/$$((routed - synthesized))/$$((checked - routed))" > $(pnr_dir)/time.txt; \
+	echo "pnr: $(PNR_UNIT) took $$(cat $(pnr_dir)/time.txt) s (synthesis/layout/equivalence)"; \
+	exit $$status
+
+# Synthesis with the inner stages kept for the equivalence checker
+pnr-synth:
+	@echo "pnr: $(PNR_UNIT) synthesis"
+	SYN_STAGES=$(pnr_eq)/stages $(MAKE) --no-print-directory synth \
+	  TOP=$(PNR_UNIT) SYNTH_BUILD=$(PNR_BUILD) SYN_THREADS=$(PNR_CORES) > $(pnr_dir)/synth.log 2>&1 \
+	  || { tail -20 $(pnr_dir)/synth.log >&2; exit 1; }
+	@grep -h "FLOW-040" $(pnr_dir)/synth.log || true
+
+# The flow from the synthesized netlist, with make told that its synthesis is done
+pnr-layout:
+	@echo "pnr: $(PNR_UNIT) layout in $(pnr_dir)"
+	@mkdir -p $(pnr_results)
+	cp -p $(pnr_netlist) $(pnr_results)/1_2_yosys.v
+	cp -p $(abspath $(SDC)) $(pnr_results)/1_2_yosys.sdc
+	cd $(pnr_dir) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(pnr_dir) \
+	  CB_TOP=$(PNR_UNIT) CB_BUILD=$(PNR_BUILD) \
+	  SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(PNR_CORES) \
+	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc \
+	  > $(pnr_dir)/flow.log 2>&1 \
+	  || { tail -30 $(pnr_dir)/flow.log >&2; echo "pnr: $(PNR_UNIT) layout flow failed" >&2; \
+	       $(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname) || true; exit 1; }
+	@echo "pnr: $(PNR_UNIT) checking the final reports"
+	$(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname)
+
+# Equivalence of the routed netlist with the RTL, run in its own real folder
+pnr-equivalence:
+	@echo "pnr: $(PNR_UNIT) equivalence of the routed netlist"
+	@rm -f $(pnr_dir)/equivalence.txt
+	$(SYN) ref --top $(PNR_UNIT) $(addprefix -G ,$(PARAMS_$(PNR_BUILD))) \
+	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+	  --findings $(pnr_eq)/in/findings.txt -o $(pnr_eq)/in/ref.v -F $(RTL_LIST) \
+	  > $(pnr_eq)/ref.log 2>&1 || { tail -20 $(pnr_eq)/ref.log >&2; echo "fail reference" > $(pnr_dir)/equivalence.txt; exit 1; }
+	cp $(pnr_results)/6_final.v $(pnr_eq)/in/net.v
+	@if grep -Eq '$(EQ_X_FINDINGS)' $(pnr_eq)/in/findings.txt; then x_rule=dont_care; else x_rule=free; fi; \
+	{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
+	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$x_rule"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['$(CLOCK_PORT)']"; \
+	  echo "hints: ['stages']"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eq.log'"; \
+	} > $(pnr_eq)/job.yaml; \
+	echo "pnr: $(PNR_UNIT) job file $(pnr_eq)/job.yaml (golden_x: $$x_rule)"
+	@cd $(pnr_eq) && rc=0 && $(EQ) --config job.yaml > run.log 2>&1 || rc=$$?; \
+	grep -h "Verdict" run.log || tail -5 run.log; \
+	if [ $$rc -eq 0 ]; then \
+	  echo "pass" > $(pnr_dir)/equivalence.txt; \
+	  echo "pnr: $(PNR_UNIT) routed netlist equivalent to the RTL"; \
+	else \
+	  echo "fail exit $$rc" > $(pnr_dir)/equivalence.txt; \
+	  echo "pnr: $(PNR_UNIT) equivalence FAILED (exit $$rc)" >&2; \
+	  exit 1; \
+	fi
