@@ -43,5 +43,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Per-unit floorplans
+include $(CB_ROOT)/syn/pnr_units.mk
+
+# Sign-off figures per corner after the final report
+export POST_FINAL_REPORT_TCL = $(CB_ROOT)/syn/pnr_signoff.tcl
+
 # Arrays of 4,096 bits or less stay in flops, larger ones are macros
 export SYNTH_MEMORY_MAX_BITS = 4096

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Layout sign-off check of one unit, and the summary of all units."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+VARIANT = "base"
+CORNERS = ("WC", "BC")
+
+
+def fail(problems, text):
+    print(f"pnr_check: FAIL {text}")
+    problems.append(text)
+
+
+def read_json(path, problems):
+    if not path.is_file():
+        fail(problems, f"missing {path}")
+        return {}
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        fail(problems, f"cannot parse {path}: {error}")
+        return {}
+
+
+def read_signoff(path, problems):
+    figures = {}
+    if not path.is_file():
+        fail(problems, f"missing {path}")
+        return figures
+    patterns = (
+        (r"corner (\S+) setup (\S+) hold (\S+)$", "corner"),
+        (r"nets routed (\d+) unrouted (\d+)$", "nets"),
+        (r"cells (\d+) macros (\d+)$", "cells"),
+        (r"die (\S+) (\S+)$", "die"),
+        (r"unrouted (\S+)$", "unrouted_net"),
+    )
+    for line in path.read_text().splitlines():
+        for pattern, kind in patterns:
+            match = re.match(pattern, line.strip())
+            if match:
+                break
+        else:
+            fail(problems, f"unparsed line in {path.name}: {line!r}")
+            continue
+        if kind == "corner":
+            corner, setup, hold = match.groups()
+            figures[f"setup_{corner}"] = float(setup)
+            figures[f"hold_{corner}"] = float(hold)
+        elif kind == "nets":
+            figures["nets_routed"] = int(match.group(1))
+            figures["nets_unrouted"] = int(match.group(2))
+        elif kind == "cells":
+            figures["cells"] = int(match.group(1))
+            figures["macros"] = int(match.group(2))
+        elif kind == "die":
+            figures["die_width"] = float(match.group(1))
+            figures["die_height"] = float(match.group(2))
+    return figures
+
+
+def check_unit(work, nickname):
+    problems = []
+    reports = work / "reports" / PLATFORM / nickname / VARIANT
+    logs = work / "logs" / PLATFORM / nickname / VARIANT
+
+    # Read the sign-off figures and the route metrics
+    print(f"pnr_check: reading the reports of {nickname} in {work}")
+    figures = read_signoff(reports / "6_signoff.rpt", problems)
+    route = read_json(logs / "5_2_route.json", problems)
+    final = read_json(logs / "6_report.json", problems)
+
+    # Check every net routed
+    if "nets_unrouted" not in figures:
+        fail(problems, "no net count in 6_signoff.rpt")
+    elif figures["nets_unrouted"] != 0:
+        fail(problems, f"{figures['nets_unrouted']} nets unrouted")
+
+    # Check the router's DRC count
+    drc = route.get("detailedroute__route__drc_errors")
+    if drc is None:
+        fail(problems, "no DRC count in 5_2_route.json")
+    else:
+        figures["drc"] = int(drc)
+        if drc != 0:
+            fail(problems, f"{drc} DRC violations after detailed routing")
+
+    # Check setup and hold at both corners
+    for corner in CORNERS:
+        for side in ("setup", "hold"):
+            key = f"{side}_{corner}"
+            if key not in figures:
+                fail(problems, f"no {side} slack at {corner}")
+            elif figures[key] < 0:
+                fail(problems, f"{side} slack {figures[key]:.2f} ps at {corner}")
+
+    # Take the die area from the final metrics
+    area = final.get("finish__design__die__area")
+    if area is None:
+        fail(problems, "no die area in 6_report.json")
+    else:
+        figures["die_area"] = float(area)
+
+    figures["layout"] = "fail" if problems else "pass"
+    (work / "layout.json").write_text(json.dumps(figures, indent=1) + "\n")
+    if problems:
+        print(f"pnr_check: {nickname} FAILED ({len(problems)} problems)")
+        return 1
+    print(f"pnr_check: {nickname} passed: every net routed, no DRC violation, "
+          "no negative slack at " + " and ".join(CORNERS))
+    return 0
+
+
+def summarize(root, units):
+    header = ("unit", "cells", "die um2", "setup WC", "hold WC", "setup BC",
+              "hold BC", "DRC", "layout", "equivalence", "time s")
+    rows = [header]
+    status = 0
+    for unit in units:
+        work = root / unit
+        layout = work / "layout.json"
+        equivalence = work / "equivalence.txt"
+        run_time = work / "time.txt"
+        figures = json.loads(layout.read_text()) if layout.is_file() else {}
+        verdict = equivalence.read_text().split()[0] if equivalence.is_file() else "not run"
+        seconds = run_time.read_text().strip() if run_time.is_file() else "-"
+
+        def value(key, digits=0):
+            if key not in figures:
+                return "-"
+            return f"{figures[key]:.{digits}f}" if digits else str(figures[key])
+
+        row = (unit, value("cells"), value("die_area", 1), value("setup_WC", 1),
+               value("hold_WC", 1), value("setup_BC", 1), value("hold_BC", 1),
+               value("drc"), figures.get("layout", "not run"), verdict, seconds)
+        rows.append(row)
+        if row[8] != "pass" or verdict != "pass":
+            status = 1
+    widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
+    return status
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", type=Path, help="layout folder of one unit")
+    parser.add_argument("--nickname", help="design nickname of the flow")
+    parser.add_argument("--summary", type=Path, help="root of the unit folders")
+    parser.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    if args.summary:
+        return summarize(args.summary, args.units)
+    if not args.work or not args.nickname:
+        parser.error("give --work and --nickname, or --summary")
+    return check_unit(args.work, args.nickname)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

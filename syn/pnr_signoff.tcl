@@ -1,0 +1,60 @@
+# Layout sign-off figures
+
+set signoff_path $::env(REPORTS_DIR)/6_signoff.rpt
+set paths_path $::env(REPORTS_DIR)/6_signoff_paths.rpt
+set signoff [open $signoff_path w]
+
+# Worst setup and hold slack at each corner
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts $signoff [format "corner %s setup %.2f hold %.2f" $corner $setup $hold]
+}
+
+# Count signal nets that have pins to join but no wire
+set block [ord::get_db_block]
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    puts $signoff "unrouted [$net getName]"
+  } else {
+    incr routed
+  }
+}
+puts $signoff "nets routed $routed unrouted $unrouted"
+
+# Count logic and tie cells, leaving out fill and tap cells
+set logic_cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW}} {
+    incr logic_cells
+  }
+}
+set die [$block getDieArea]
+set units [$block getDbUnitsPerMicron]
+puts $signoff [format "cells %d macros %d" $logic_cells $macros]
+puts $signoff [format "die %.3f %.3f" \
+  [expr {double([$die dx]) / $units}] [expr {double([$die dy]) / $units}]]
+close $signoff
+
+# Keep the worst paths of each corner for review
+set paths [open $paths_path w]
+close $paths
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -format full_clock_expanded >> $paths_path
+  report_checks -path_delay min -corner $corner -format full_clock_expanded >> $paths_path
+}
+puts "pnr_signoff: wrote $signoff_path"
