@@ -5,6 +5,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := ci
 
 include tools/tools.mk
+include tools/pnr.mk
 
 # Point the simulator's file lists at a copy of the RTL (RTL_ROOT=build/mut/m01/rtl),
 # leaving defines as they are
