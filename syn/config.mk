@@ -46,6 +46,10 @@ export PLACE_DENSITY ?= 0.60
 # Per-unit floorplans
 include $(CB_ROOT)/syn/pnr_units.mk
 
+# Second hold repair after the clock tree, with buffers up to this share of the cells
+export CB_HOLD_BUFFER_PERCENT ?= 60
+export POST_CTS_TCL = $(CB_ROOT)/syn/pnr_hold.tcl
+
 # Sign-off figures per corner after the final report
 export POST_FINAL_REPORT_TCL = $(CB_ROOT)/syn/pnr_signoff.tcl
 
