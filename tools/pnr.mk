@@ -61,7 +61,7 @@ pnr-unit:
 # Synthesis with the inner stages kept for the equivalence checker
 pnr-synth:
 	@echo "pnr: $(PNR_UNIT) synthesis"
-	SYN_STAGES=$(pnr_eq)/stages $(MAKE) --no-print-directory synth \
+	@SYN_STAGES=$(pnr_eq)/stages $(MAKE) --no-print-directory synth \
 	  TOP=$(PNR_UNIT) SYNTH_BUILD=$(PNR_BUILD) SYN_THREADS=$(PNR_CORES) > $(pnr_dir)/synth.log 2>&1 \
 	  || { tail -20 $(pnr_dir)/synth.log >&2; exit 1; }
 	@grep -h "FLOW-040" $(pnr_dir)/synth.log || true
@@ -70,9 +70,9 @@ pnr-synth:
 pnr-layout:
 	@echo "pnr: $(PNR_UNIT) layout in $(pnr_dir)"
 	@mkdir -p $(pnr_results)
-	cp -p $(pnr_netlist) $(pnr_results)/1_2_yosys.v
-	cp -p $(abspath $(SDC)) $(pnr_results)/1_2_yosys.sdc
-	cd $(pnr_dir) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	@cp -p $(pnr_netlist) $(pnr_results)/1_2_yosys.v
+	@cp -p $(abspath $(SDC)) $(pnr_results)/1_2_yosys.sdc
+	@cd $(pnr_dir) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(pnr_dir) \
 	  CB_TOP=$(PNR_UNIT) CB_BUILD=$(PNR_BUILD) \
 	  SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(PNR_CORES) \
@@ -81,17 +81,17 @@ pnr-layout:
 	  || { tail -30 $(pnr_dir)/flow.log >&2; echo "pnr: $(PNR_UNIT) layout flow failed" >&2; \
 	       $(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname) || true; exit 1; }
 	@echo "pnr: $(PNR_UNIT) checking the final reports"
-	$(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname)
+	@$(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname)
 
 # Equivalence of the routed netlist with the RTL, run in its own real folder
 pnr-equivalence:
 	@echo "pnr: $(PNR_UNIT) equivalence of the routed netlist"
 	@rm -f $(pnr_dir)/equivalence.txt
-	$(SYN) ref --top $(PNR_UNIT) $(addprefix -G ,$(PARAMS_$(PNR_BUILD))) \
+	@$(SYN) ref --top $(PNR_UNIT) $(addprefix -G ,$(PARAMS_$(PNR_BUILD))) \
 	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
 	  --findings $(pnr_eq)/in/findings.txt -o $(pnr_eq)/in/ref.v -F $(RTL_LIST) \
 	  > $(pnr_eq)/ref.log 2>&1 || { tail -20 $(pnr_eq)/ref.log >&2; echo "fail reference" > $(pnr_dir)/equivalence.txt; exit 1; }
-	cp $(pnr_results)/6_final.v $(pnr_eq)/in/net.v
+	@cp $(pnr_results)/6_final.v $(pnr_eq)/in/net.v
 	@if grep -Eq '$(EQ_X_FINDINGS)' $(pnr_eq)/in/findings.txt; then x_rule=dont_care; else x_rule=free; fi; \
 	{ \
 	  echo "input_paths:"; \
