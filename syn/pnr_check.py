@@ -117,7 +117,7 @@ def check_unit(work, nickname):
 
 
 def summarize(root, units):
-    header = ("unit", "cells", "die um2", "setup WC", "hold WC", "setup BC",
+    header = ("unit", "cells", "macros", "die um2", "setup WC", "hold WC", "setup BC",
               "hold BC", "DRC", "layout", "equivalence", "time s")
     rows = [header]
     status = 0
@@ -135,11 +135,11 @@ def summarize(root, units):
                 return "-"
             return f"{figures[key]:.{digits}f}" if digits else str(figures[key])
 
-        row = (unit, value("cells"), value("die_area", 1), value("setup_WC", 1),
+        row = (unit, value("cells"), value("macros"), value("die_area", 1), value("setup_WC", 1),
                value("hold_WC", 1), value("setup_BC", 1), value("hold_BC", 1),
                value("drc"), figures.get("layout", "not run"), verdict, seconds)
         rows.append(row)
-        if row[8] != "pass" or verdict != "pass":
+        if figures.get("layout") != "pass" or verdict != "pass":
             status = 1
     widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
     for row in rows:
