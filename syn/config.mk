@@ -43,5 +43,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Per-unit floorplans
+include $(CB_ROOT)/syn/pnr_units.mk
+
+# Second hold repair after the clock tree, with buffers up to this share of the cells
+export CB_HOLD_BUFFER_PERCENT ?= 60
+export POST_CTS_TCL = $(CB_ROOT)/syn/pnr_hold.tcl
+
+# Sign-off figures per corner after the final report
+export POST_FINAL_REPORT_TCL = $(CB_ROOT)/syn/pnr_signoff.tcl
+
 # Arrays of 4,096 bits or less stay in flops, larger ones are macros
 export SYNTH_MEMORY_MAX_BITS = 4096
