@@ -341,6 +341,9 @@ Make targets
    * - ``core-kill``, ``core-slice``
      - the same sequence with 35 % of the pairs killed, and through the core slice with drains, wake-ups and resets
      - yes
+   * - ``core-slice-icg``
+     - the ``core-slice`` test with the synthesis view of the clock-gate wrapper and the PDK's own model of its cell
+     - yes
    * - ``core-agree-smoke``
      - the core testbench on 50 AWGN frames at each of the 12 accuracy points
      - yes
@@ -389,6 +392,12 @@ Make targets
    * - ``synth``
      - synthesis of one unit or build with area and timing reports
      - no
+   * - ``netlist-sim``, ``netlist-sim-long``, ``netlist-sim-fault``
+     - top-level tests on the synthesized netlist of the small build, from X, with the control outputs checked after every reset, and a planted reset fault in a copy of the netlist that the check must find
+     - no
+   * - ``pnr``
+     - synthesis, layout and equivalence of the routed netlist, unit by unit
+     - no
 
 Running one test
 ----------------
@@ -407,10 +416,10 @@ The figures of the requirements' targets, with the make target behind each, are 
 Not yet verified
 ----------------
 
-* The gated clock of a core has been simulated only with the behavioural model of ``cb_clock_gate``. Synthesis of ``cb_core_slice`` keeps the gate cell, but no layout, clock-tree timing, equivalence check or netlist simulation covers it.
+* The gated clock of a core is simulated with the PDK's model of the clock-gate cell (``core-slice-icg``) and in the netlist of the small build (``netlist-sim``), but no layout, clock-tree timing or equivalence check covers it, because ``cb_core_slice`` and ``cb_top`` have not been laid out.
 * The early-termination target is missed (83 % on the RTL at N = 512, K = 164, L = 8, ``make core-noise``, and 67 % to 83 % in the model).
 * The accuracy targets are missed at one code in 4-bit mode and five in 3-bit mode (``make sweep-accuracy``, 20,000 frames a point).
 * The false-alarm target is not shown, because neither decoder gives enough alarms in 200,000 noise-only candidates per code to bound the ratio.
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
-* No target runs from random initial state, and no layout, equivalence check or netlist simulation has been run.
+* No target runs from random initial state. The netlist of the small build has run the two small CI sets from X (``netlist-sim-long``), and the abort, long and large-build tests have not run on a netlist. Layout and the equivalence check of the routed netlist have been run on units up to ``cb_pe`` (``make pnr``), not on ``cb_core``, ``cb_core_slice`` or ``cb_top``.
