@@ -398,6 +398,33 @@ Measured results
 
 The figures of the requirements' targets, with the make target behind each, are in the results table of the README. Figures of single tests are given with the tests above.
 
+CI runs every test at seed 1. The targets below were also run at seeds 2, 3, 4 and 5, one seed at a time with ``make -k -j2 SEED=N``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - targets
+     - seeds 2, 3 and 4
+     - seed 5
+   * - ``top-test-a``, ``top-test-b``, ``top-large-test``, ``top-abort-test``, ``top-large-abort-test``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-dec``, ``test-cb-plan``, ``test-cb-pe``, ``core-test``, ``core-slice``, ``core-kill``
+     - pass
+     - pass
+   * - ``test-cb-llr-in-small``
+     - pass
+     - fail
+
+The LLR ingest test fails on other seeds too. Its simulator command was run at seeds 1 to 40 in both builds, and the small build failed at seeds 5, 7, 8, 10, 14, 22, 23, 25 and 29, the large build at seeds 2, 5, 7, 8, 13, 16, 17 and 26. The two causes found are in the testbench. A copy of the testbench that empties the slots before the directed owed cases passes at every seed but small 14, 22 and 29 and large 13 and 26, and each of those expires a job while the owed-fill list is full. The testbench has not been changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - failure
+     - cause
+   * - ``owed fill not active while it streams``, then ``tready`` low for 100,000 cycles (small build, seed 5), or ``an owed fill raised an orphan error``
+     - the random run can end with complete unbound fills in the slots and no job queued. The directed owed cases start without emptying the slots, so the first beat of their fill waits for a free slot, or a leftover fill is dropped as an orphan
+   * - ``bound the fill of another job`` or ``random owed fills raised an orphan error`` (small build, seed 14)
+     - the random owed run can expire a job while the owed-fill list holds four claims. The oldest claim is evicted, and the test does not model that, so the evicted claim's fill is stored and bound by the next job with its tag
+
 Not yet verified
 ----------------
 
