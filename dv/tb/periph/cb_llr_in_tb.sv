@@ -605,6 +605,8 @@ module cb_llr_in_tb #(
   // Owed fills, directed. The stream, claims and binds are driven here
   // directly, one negedge at a time, with the random traffic stopped.
   int unsigned owed_orphans;
+  int unsigned model_orphans;
+  bit model_diverged;
 
   always @(posedge clk) begin
     if (rst_n && err_orphan) owed_orphans++;
@@ -654,6 +656,8 @@ module cb_llr_in_tb #(
 
   task automatic post_claim(input logic [FillTagW-1:0] tag, input int unsigned ahead,
                             input int unsigned pos, input logic [QueueDepth-1:0] behind);
+    // Keep the head from waiting while a claim is placed
+    head_wait = 1'b0;
     claim_valid = 1'b1;
     claim_tag = tag;
     claim_ahead = ClaimCountW'(ahead);
@@ -667,7 +671,9 @@ module cb_llr_in_tb #(
     int found;
     found = -1;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (slot_full[slot] && !slot_bound[slot] && slot_tag[slot] == tag && found < 0) found = slot;
+      if (slot_full[slot] && !slot_bound[slot] && slot_tag[slot] == tag) begin
+        if (found < 0 || (slot_full[!slot] && slot_older == 1'(slot))) found = slot;
+      end
     end
     if (found < 0) begin
       fail($sformatf("no unbound fill %h to bind", tag));
@@ -720,13 +726,16 @@ module cb_llr_in_tb #(
     if (owed_nonempty !== (owed_valid != '0)) fail($sformatf("%s: owed_nonempty differs", step));
   endtask
 
+  // Bind the older unbound fill first, because binding the newer one would drop
+  // the older as an orphan
   task automatic empty_slots();
     release_bound();
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (slot_full[slot] && !slot_bound[slot]) begin
-        bind_head(slot_tag[slot]);
-        release_bound();
-      end
+    while ((slot_full & ~slot_bound) != '0) begin
+      int unsigned slot;
+      slot = (slot_full[0] && !slot_bound[0]) ? 0 : 1;
+      if (slot_full == 2'b11 && slot_bound == 2'b00) slot = slot_older;
+      bind_head(slot_tag[slot]);
+      release_bound();
     end
     owed_clear = 1'b1;
     @(negedge clk);
@@ -739,6 +748,9 @@ module cb_llr_in_tb #(
     int unsigned orphans_before;
     idle_inputs();
     @(negedge clk);
+
+    // Empty the slots left by the random run
+    empty_slots();
     orphans_before = owed_orphans;
 
     // Abort before the fill arrives, then the fill arrives and is dropped
@@ -874,7 +886,278 @@ module cb_llr_in_tb #(
     @(negedge clk);
     if (owed_valid != '0 || owed_nonempty) fail("owed list survives reset");
 
-    if (owed_orphans != orphans_before) fail("an owed fill raised an orphan error");
+    if (!model_diverged && owed_orphans - orphans_before != model_orphans) begin
+      fail($sformatf("owed cases raised %0d orphan errors, %0d expected from the random run",
+                     owed_orphans - orphans_before, model_orphans));
+    end
+  endtask
+
+  // Claim reference for the random owed run. Fills of a tag that no job has
+  // bound belong, in arrival order, to the open claims on that tag in doorbell
+  // order. An evicted claim is no longer a claim, so its fill is taken as if
+  // the job had never been posted.
+  typedef enum int unsigned {
+    JobQueued,
+    JobBound,
+    JobOwed,
+    JobGone
+  } job_state_e;
+
+  typedef struct {
+    logic [FillTagW-1:0] tag;
+    int unsigned units;
+    bit complete;
+    bit bound;
+  } model_fill_t;
+
+  bit model_on;
+  bit model_trace;
+  logic [FillTagW-1:0] model_tag[int unsigned];
+  job_state_e model_state[int unsigned];
+  int unsigned model_jobs[$];
+  int unsigned model_owed[$];
+  model_fill_t model_fills[$];
+  bit model_streaming;
+  bit model_dropping;
+  int unsigned model_evictions;
+  int unsigned claim_job;
+  int unsigned bind_job;
+  int unsigned stream_job;
+  int unsigned stream_units;
+
+  task automatic model_clear();
+    model_tag.delete();
+    model_state.delete();
+    model_jobs.delete();
+    model_owed.delete();
+    model_fills.delete();
+    model_streaming = 1'b0;
+    model_dropping = 1'b0;
+    model_orphans = 0;
+    model_evictions = 0;
+    model_diverged = 1'b0;
+  endtask
+
+  task automatic model_post(input int unsigned id, input logic [FillTagW-1:0] tag);
+    model_tag[id] = tag;
+    model_state[id] = JobQueued;
+    model_jobs.push_back(id);
+  endtask
+
+  // Open claims on a tag, in doorbell order
+  function automatic void model_claims(input logic [FillTagW-1:0] tag, ref int unsigned claims[$]);
+    claims.delete();
+    foreach (model_jobs[index]) begin
+      int unsigned id;
+      id = model_jobs[index];
+      if (model_tag[id] == tag && (model_state[id] == JobQueued || model_state[id] == JobOwed)) begin
+        claims.push_back(id);
+      end
+    end
+  endfunction
+
+  // Unbound fills of a tag, in arrival order, the one in progress last
+  function automatic void model_unbound(input logic [FillTagW-1:0] tag, ref int unsigned fills[$]);
+    fills.delete();
+    foreach (model_fills[index]) begin
+      if (model_fills[index].tag == tag && !model_fills[index].bound) fills.push_back(index);
+    end
+  endfunction
+
+  function automatic int unsigned model_owed_with(input logic [FillTagW-1:0] tag);
+    int unsigned count;
+    count = 0;
+    foreach (model_owed[index]) if (model_tag[model_owed[index]] == tag) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned model_stored_with(input logic [FillTagW-1:0] tag);
+    int unsigned count;
+    count = 0;
+    foreach (model_fills[index]) begin
+      if (model_fills[index].tag == tag && model_fills[index].complete) count++;
+    end
+    return count;
+  endfunction
+
+  // Units of the fill the head job must bind, the older complete one, or -1
+  function automatic int model_bind_units(input logic [FillTagW-1:0] tag);
+    foreach (model_fills[index]) begin
+      if (model_fills[index].tag == tag && model_fills[index].complete && !model_fills[index].bound)
+        return int'(model_fills[index].units);
+    end
+    return -1;
+  endfunction
+
+  task automatic model_place_claim(input int unsigned id);
+    int unsigned claims[$];
+    int unsigned fills[$];
+    int position;
+    model_claims(model_tag[id], claims);
+    model_unbound(model_tag[id], fills);
+    position = -1;
+    foreach (claims[index]) if (claims[index] == id) position = index;
+    if (position < 0) begin
+      model_differs($sformatf("reference: job %0d expired without an open claim", id));
+      return;
+    end
+
+    // Drop a present fill that the claim owns
+    if (position < int'(fills.size())) begin
+      if (!model_fills[fills[position]].complete) model_dropping = 1'b1;
+      model_fills.delete(fills[position]);
+      model_state[id] = JobGone;
+      return;
+    end
+
+    // Keep the claim, evicting the oldest past four
+    model_state[id] = JobOwed;
+    model_owed.push_back(id);
+    if (model_owed.size() > OwedDepth) begin
+      int unsigned evicted;
+      evicted = model_owed.pop_front();
+      model_state[evicted] = JobGone;
+      model_evictions++;
+      $display("cb_llr_in_tb: claim of job %0d on %h evicts job %0d on %h at %0t", id, model_tag[id],
+               evicted, model_tag[evicted], $time);
+    end
+  endtask
+
+  task automatic model_bind(input int unsigned id);
+    int bound;
+    bound = -1;
+    foreach (model_fills[index]) begin
+      if (bound < 0 && model_fills[index].tag == model_tag[id] && model_fills[index].complete
+          && !model_fills[index].bound) begin
+        bound = index;
+      end
+    end
+    if (bound < 0) begin
+      model_differs($sformatf("reference: job %0d binds with no fill of tag %h", id, model_tag[id]));
+      return;
+    end
+    model_fills[bound].bound = 1'b1;
+    model_state[id] = JobBound;
+
+    // Drop an older unbound fill as an orphan
+    for (int index = bound - 1; index >= 0; index--) begin
+      if (model_fills[index].complete && !model_fills[index].bound) begin
+        model_fills.delete(index);
+        model_orphans++;
+      end
+    end
+  endtask
+
+  task automatic model_head_wait(input logic [FillTagW-1:0] tag);
+    int unsigned waiting[$];
+    foreach (model_fills[index]) begin
+      if (model_fills[index].complete && !model_fills[index].bound) waiting.push_back(index);
+    end
+    if (waiting.size() == 2 && model_fills[waiting[0]].tag != tag
+        && model_fills[waiting[1]].tag != tag) begin
+      model_fills.delete(waiting[0]);
+      model_orphans++;
+    end
+  endtask
+
+  task automatic model_release(input logic [FillTagW-1:0] tag, input int unsigned units);
+    foreach (model_fills[index]) begin
+      if (model_fills[index].bound && model_fills[index].tag == tag
+          && model_fills[index].units == units) begin
+        model_fills.delete(index);
+        return;
+      end
+    end
+    model_differs($sformatf("reference: released slot with tag %h and %0d units is not bound", tag, units));
+  endtask
+
+  task automatic model_fill_start(input logic [FillTagW-1:0] tag);
+    int unsigned claims[$];
+    int unsigned fills[$];
+    model_claims(tag, claims);
+    model_unbound(tag, fills);
+    model_streaming = 1'b1;
+    model_dropping  = 1'b0;
+
+    // Drop the fill of an owed claim, store any other
+    if (fills.size() < claims.size() && model_state[claims[fills.size()]] == JobOwed) begin
+      int unsigned owner;
+      owner = claims[fills.size()];
+      model_state[owner] = JobGone;
+      foreach (model_owed[index]) begin
+        if (model_owed[index] == owner) begin
+          model_owed.delete(index);
+          break;
+        end
+      end
+      model_dropping = 1'b1;
+    end else begin
+      model_fills.push_back('{tag, stream_units, 1'b0, 1'b0});
+    end
+  endtask
+
+  // Update the reference at the clock edge, in the order claim, bind or
+  // orphan drop, release, clear, stream
+  task automatic model_edge_claims();
+    if (model_trace && claim_valid) begin
+      $display("cb_llr_in_tb: %0t claim job %0d tag %h ahead %0d pos %0d behind %b, owed %b %h", $time,
+               claim_job, claim_tag, claim_ahead, claim_pos, claim_behind, owed_valid, owed_tag);
+    end
+    if (model_trace && bind_pulse) begin
+      $display("cb_llr_in_tb: %0t bind job %0d tag %h slot %0d units %0d", $time, bind_job, head_tag,
+               bind_slot, slot_units[bind_slot]);
+    end
+    if (model_trace && tvalid && tready && !model_streaming) begin
+      $display("cb_llr_in_tb: %0t fill of job %0d tag %h starts, owed %b %h", $time, stream_job, tuser,
+               owed_valid, owed_tag);
+    end
+    if (model_trace && err_orphan) $display("cb_llr_in_tb: %0t orphan error", $time);
+
+    if (claim_valid) model_place_claim(claim_job);
+    if (bind_pulse) model_bind(bind_job);
+    else if (head_wait) model_head_wait(head_tag);
+    if (release_pulse) model_release(slot_tag[release_slot], int'(slot_units[release_slot]));
+    if (owed_clear) begin
+      foreach (model_owed[index]) model_state[model_owed[index]] = JobGone;
+      model_owed.delete();
+    end
+    if (tvalid && tready) begin
+      if (!model_streaming) model_fill_start(tuser);
+      if (tlast) begin
+        model_streaming = 1'b0;
+        if (!model_dropping) begin
+          foreach (model_fills[index]) if (!model_fills[index].complete) model_fills[index].complete = 1'b1;
+        end
+        model_dropping = 1'b0;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (model_on && !model_diverged) model_edge_claims();
+  end
+
+  // Stop comparing after the first difference, because every later step
+  // would report the same one again
+  task automatic model_differs(input string message);
+    fail(message);
+    $display("cb_llr_in_tb: the reference differs from %0t on, later steps of this run are not compared",
+             $time);
+    model_diverged = 1'b1;
+  endtask
+
+  // Compare the slots and the owed list with the reference, tag by tag
+  task automatic check_claims(input string step, input logic [FillTagW-1:0] tags[3]);
+    if (model_diverged) return;
+    foreach (tags[index]) begin
+      if (slots_with(tags[index]) != model_stored_with(tags[index])
+          || owed_with(tags[index]) != model_owed_with(tags[index])) begin
+        model_differs($sformatf("%s: tag %h in %0d slots and %0d owed entries, reference %0d and %0d",
+                                step, tags[index], slots_with(tags[index]), owed_with(tags[index]),
+                                model_stored_with(tags[index]), model_owed_with(tags[index])));
+        return;
+      end
+    end
   endtask
 
   // Owed fills, random. The testbench acts as the scheduler: jobs are posted
@@ -892,6 +1175,8 @@ module cb_llr_in_tb #(
     rjob_t queue_jobs[$];
     rjob_t fill_order[$];
     int unsigned posted;
+    int unsigned ids;
+    int unsigned extra_jobs;
     int unsigned sent;
     int unsigned tail;
     int unsigned bound_count;
@@ -905,7 +1190,11 @@ module cb_llr_in_tb #(
     idle_inputs();
     @(negedge clk);
     orphans_before = owed_orphans;
+    model_clear();
+    model_on = 1'b1;
     posted = 0;
+    ids = 0;
+    extra_jobs = 0;
     sent = 0;
     tail = 0;
     bound_count = 0;
@@ -917,19 +1206,48 @@ module cb_llr_in_tb #(
     // The run() cycle counter does not advance here, so count the loop steps instead
     while ((sent < jobs || queue_jobs.size() != 0) && steps < 200000) begin
       steps++;
+      head_wait = queue_jobs.size() != 0 && !queue_jobs[0].expired;
+      head_tag  = head_wait ? queue_jobs[0].tag : '0;
+      check_claims("random owed step", tags);
+
       // Post a job whose tag is not owed
       if (posted < jobs && queue_jobs.size() < QueueDepth && $urandom_range(3) == 0) begin
         rjob_t job;
         job.tag = tags[$urandom_range(2)];
-        job.id = posted;
+        job.id = ids;
         job.entry = tail;
         job.expired = 1'b0;
         if (owed_with(job.tag) == 0) begin
           queue_jobs.push_back(job);
           fill_order.push_back(job);
+          model_post(job.id, job.tag);
           tail = (tail + 1) % QueueDepth;
           posted++;
+          ids++;
         end
+      end
+
+      // With every job posted and none queued, fills left in both slots by
+      // evicted claims block the stream. Post a job for the older one, clearing
+      // the owed list first if its tag is owed, because the doorbell would be refused.
+      if (posted == jobs && queue_jobs.size() == 0 && slot_full == 2'b11 && slot_bound == 2'b00)
+      begin
+        rjob_t job;
+        job.tag = slot_tag[slot_older];
+        job.id = ids;
+        job.entry = tail;
+        job.expired = 1'b0;
+        if (owed_with(job.tag) != 0) begin
+          owed_clear = 1'b1;
+          @(negedge clk);
+          owed_clear = 1'b0;
+        end
+        queue_jobs.push_back(job);
+        model_post(job.id, job.tag);
+        tail = (tail + 1) % QueueDepth;
+        ids++;
+        extra_jobs++;
+        continue;
       end
 
       // Expire a queued job that has not bound, handing its claim over
@@ -952,6 +1270,7 @@ module cb_llr_in_tb #(
             if (fill_order[index].id == queue_jobs[pick].id) fill_order[index].expired = 1'b1;
           end
           expired_count++;
+          claim_job = queue_jobs[pick].id;
           post_claim(queue_jobs[pick].tag, ahead, queue_jobs[pick].entry, behind);
           continue;
         end
@@ -969,10 +1288,12 @@ module cb_llr_in_tb #(
           end
         end
         if (found >= 0) begin
-          if (int'(slot_units[found]) != 1 + (queue_jobs[0].id % 8)) begin
-            fail($sformatf("job %0d with tag %h bound the fill of another job", queue_jobs[0].id,
-                           queue_jobs[0].tag));
+          if (!model_diverged && int'(slot_units[found]) != model_bind_units(queue_jobs[0].tag)) begin
+            model_differs($sformatf("job %0d with tag %h bound a fill of %0d units, reference %0d",
+                           queue_jobs[0].id, queue_jobs[0].tag, slot_units[found],
+                           model_bind_units(queue_jobs[0].tag)));
           end
+          bind_job = queue_jobs[0].id;
           head_wait = 1'b1;
           head_tag = queue_jobs[0].tag;
           bind_pulse = 1'b1;
@@ -1002,6 +1323,8 @@ module cb_llr_in_tb #(
         int unsigned units;
         job = fill_order.pop_front();
         units = 1 + (job.id % 8);
+        stream_job = job.id;
+        stream_units = units;
         sent++;
         fork
           begin
@@ -1022,6 +1345,8 @@ module cb_llr_in_tb #(
             $fatal(1, "cb_llr_in_tb: FAIL, fill %h still active after %0d cycles, %0d errors before",
                    job.tag, ReadyWaitCycles, errors);
           end
+          head_wait = queue_jobs.size() != 0 && !queue_jobs[0].expired;
+          head_tag  = head_wait ? queue_jobs[0].tag : '0;
           if (queue_jobs.size() != 0 && $urandom_range(7) == 0) begin
             int unsigned pick;
             pick = $urandom_range(queue_jobs.size() - 1);
@@ -1042,6 +1367,7 @@ module cb_llr_in_tb #(
                 if (fill_order[index].id == queue_jobs[pick].id) fill_order[index].expired = 1'b1;
               end
               expired_count++;
+              claim_job = queue_jobs[pick].id;
               post_claim(queue_jobs[pick].tag, ahead, queue_jobs[pick].entry, behind);
               continue;
             end
@@ -1055,21 +1381,26 @@ module cb_llr_in_tb #(
       release_pulse = 1'b0;
     end
 
-    // Every slot now holds a fill of a bound job or nothing
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (slot_full[slot] && !slot_bound[slot]) fail("an unbound fill is left over");
-    end
+    // Compare the end state and the orphan count with the reference
+    head_wait = 1'b0;
+    @(negedge clk);
+    model_on = 1'b0;
+    check_claims("random owed end", tags);
     if (owed_valid != '0) fail("owed list not empty after every fill arrived");
-    if (owed_orphans != orphans_before) fail("random owed fills raised an orphan error");
+    if (!model_diverged && owed_orphans - orphans_before != model_orphans) begin
+      fail($sformatf("random owed fills raised %0d orphan errors, reference %0d",
+                     owed_orphans - orphans_before, model_orphans));
+    end
     if (sent < jobs || expired_count == 0 || bound_count == 0) fail("random owed run did not finish");
-    $display("cb_llr_in_tb: random owed run, %0d jobs, %0d bound, %0d expired", posted, bound_count,
-             expired_count);
-    release_bound();
+    $display("cb_llr_in_tb: random owed run, %0d jobs, %0d bound, %0d expired, %0d evicted, %0d orphans, %0d extra jobs",
+             posted, bound_count, expired_count, model_evictions, model_orphans, extra_jobs);
+    empty_slots();
   endtask
 
   initial begin
     errors = 0;
     owed_orphans = 0;
+    model_trace = $test$plusargs("claim_trace");
     cycle = 0;
     latency = -1;
     order_count = 0;
