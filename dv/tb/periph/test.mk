@@ -48,3 +48,27 @@ test-cb-sched-large:
 test-cb-sched-small:
 	@echo "test: cb_sched_tb (1 core, 4 reorder entries), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=1 -G RobEntries=4)
+
+# Seed range of both ingest builds, outside CI
+LLR_IN_SEED_FIRST ?= 1
+LLR_IN_SEED_LAST ?= 40
+
+.PHONY: test-cb-llr-in-seeds
+
+test-cb-llr-in-seeds:
+	@mkdir -p $(BUILD_DIR)/llr_in_seeds
+	@failed=""; \
+	for build in small large; do \
+	  for seed in $$(seq $(LLR_IN_SEED_FIRST) $(LLR_IN_SEED_LAST)); do \
+	    log=$(BUILD_DIR)/llr_in_seeds/$$build-$$seed.log; \
+	    if $(MAKE) --no-print-directory test-cb-llr-in-$$build SEED=$$seed > $$log 2>&1 \
+	       && grep -q "cb_llr_in_tb: PASS" $$log; then \
+	      echo "llr-in seeds: $$build seed $$seed pass"; \
+	    else \
+	      echo "llr-in seeds: $$build seed $$seed FAIL, see $$log"; \
+	      failed="$$failed $$build:$$seed"; \
+	    fi; \
+	  done; \
+	done; \
+	if [ -n "$$failed" ]; then echo "llr-in seeds: failed$$failed" >&2; exit 1; fi; \
+	echo "llr-in seeds: every seed from $(LLR_IN_SEED_FIRST) to $(LLR_IN_SEED_LAST) passes in both builds"
