@@ -46,7 +46,7 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - array model, four shapes (flops, two deep tiles, three deep by two narrow tiles, a partly used padded tile)
    * - ``dv/tb/periph/cb_llr_in_tb.sv``
      - ``cb_llr_in``, both builds
-     - slot model of the interface specification: normal, orphan, lost, overlong and partial fills, binding, release and gathers from up to four cores
+     - slot model of the interface specification: normal, orphan, lost, overlong and partial fills, binding, release and gathers from up to four cores. Directed owed fills, ``OWED_CLEAR`` and eviction, then 400 random jobs with expiries checked against a reference of the fill claims
    * - ``dv/tb/periph/cb_sched_tb.sv``
      - ``cb_sched``, both builds
      - reference pair list from the rules for invalid pairs, fake cores with different latencies so that results finish out of order, header and full refusals, back-to-back jobs. A directed case gives a job a deadline of 131,056 cycles (0x1FFF0), whose low half makes the expiry sum carry into the high half at almost every acceptance cycle, and holds its first pairs in the cores, which must see their kill bits from the cycle after the expiry and not before
@@ -425,20 +425,22 @@ CI runs every test at seed 1. The targets below were also run at seeds 2, 3, 4 a
      - pass
      - pass
    * - ``test-cb-llr-in-small``
+     - pass at seeds 2 and 3, fail at seed 4
      - pass
-     - fail
 
-The LLR ingest test fails on other seeds too. Its simulator command was run at seeds 1 to 40 in both builds, and the small build failed at seeds 5, 7, 8, 10, 14, 22, 23, 25 and 29, the large build at seeds 2, 5, 7, 8, 13, 16, 17 and 26. The two causes found are in the testbench. A copy of the testbench that empties the slots before the directed owed cases passes at every seed but small 14, 22 and 29 and large 13 and 26, and each of those expires a job while the owed-fill list is full. The testbench has not been changed.
+The LLR ingest row was measured with ``make test-cb-llr-in-seeds``, which runs the test at seeds 1 to 40 in both builds and fails if any seed fails. ``LLR_IN_SEED_FIRST`` and ``LLR_IN_SEED_LAST`` set the range, and the logs go to ``build/llr_in_seeds``. The target is not part of CI. The small build fails at seeds 4 and 28 and the large build at seed 3. Every other seed passes in both builds.
+
+The testbench empties the slots before its directed owed cases, binding the older unbound fill first so that no orphan is raised. The random owed run drives the head job's wait as a scheduler does and compares the slots and the owed-fill list tag by tag after every step, each bind and the orphan count with a reference of the fill claims. In the reference, the fills of a tag that no job has bound belong, in arrival order, to the open claims on that tag in doorbell order. The interface specification says that the fills of claims removed by ``OWED_CLEAR`` are handled as if their jobs had never been posted, but does not say what an eviction does to the other claims on the tag. The reference takes the same rule for an evicted claim, so the later claims on its tag move up by one fill. After the first difference the run stops comparing and fails. Add ``+claim_trace`` to the simulator command (print it with ``make -n``) to list every claim, fill start, bind and orphan error of the random owed run.
+
+Evictions occur at small seeds 4, 5 and 28 and large seeds 3, 28 and 40. The three failing seeds are the cases in which the evicted claim is older than another owed claim on its tag, and they are left failing as a known issue.
 
 .. list-table::
    :header-rows: 1
 
    * - failure
      - cause
-   * - ``owed fill not active while it streams``, then ``tready`` low for 100,000 cycles (small build, seed 5), or ``an owed fill raised an orphan error``
-     - the random run can end with complete unbound fills in the slots and no job queued. The directed owed cases start without emptying the slots, so the first beat of their fill waits for a free slot, or a leftover fill is dropped as an orphan
-   * - ``bound the fill of another job`` or ``random owed fills raised an orphan error`` (small build, seed 14)
-     - the random owed run can expire a job while the owed-fill list holds four claims. The oldest claim is evicted, and the test does not model that, so the evicted claim's fill is stored and bound by the next job with its tag
+   * - ``random owed step: tag d2 in 1 slots and 1 owed entries, reference 0 and 0`` (small build, seed 4, log time 76340000), the same for tag d1 at small seed 28 (75354000) and for tag d0 at large seed 3 (74426000)
+     - The claim of job 335 (tag d1) fills the list at 76245000 and evicts job 333 (tag d2). Job 334 (tag d2) is still owed, and it was placed behind job 333 (job 333's behind mask holds job 334's queue entry). The fill sent for job 333 then starts. The reference gives it to job 334's claim and drops it. The block stores it and keeps job 334 on the list, and drops the next d2 fill instead. This is a difference between the block and the reading above, to be settled in the interface specification or the design
 
 Not yet verified
 ----------------
