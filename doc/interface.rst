@@ -392,7 +392,7 @@ A slot bound to an expired job is emptied once every gather of its dispatched pa
 
 * Fills are matched to jobs in order. The fills with fill tag F that no job has bound, in arrival order, belong to the claims on F in order, where the claims are the queued jobs that name F and have not bound a fill, together with the expired jobs that had not, in doorbell order.
 * A fill whose claim is an expired job is dropped without an error. If it is complete in a slot when the job expires, the slot is emptied. If it is arriving, or arrives later, it is taken up to ``tlast`` and dropped. Its first beat waits for a free slot like that of any other fill, but the fill is never stored, so the slot stays free.
-* An expired claim whose fill has not arrived is kept on the owed-fill list, which holds four claims. A doorbell that names a fill tag on the list is refused. ``STATUS`` bit 11 is set while the list is not empty. A write of ``OWED_CLEAR`` empties the list, and the fills that its claims would have dropped are then handled as if the expired jobs had never been posted. An expiry that would need a fifth claim evicts the oldest one. An evicted claim keeps its place among the claims on its fill tag, so the fill that belongs to it is handled as a fill that no job claims, and each later claim on that tag still takes the fill after it. This keeps every fill with its own job when the fills of a tag arrive in the order of their jobs.
+* An expired claim whose fill has not arrived is kept on the owed-fill list, which holds four claims. A doorbell that names a fill tag on the list is refused. ``STATUS`` bit 11 is set while the list is not empty. A write of ``OWED_CLEAR`` empties the list, and the fills that its claims would have dropped are then handled as if the expired jobs had never been posted. An expiry that would need a fifth claim evicts the oldest one, and the fills of its tag are then handled as if its job had never been posted, as after ``OWED_CLEAR``. The claims on that tag that were behind the evicted one each move up one fill.
 
 Core drain
 ----------

@@ -94,6 +94,8 @@ module cb_llr_in
   logic [OwedDepth-1:0][FillTagW-1:0] owed_tag_d, owed_tag_q;
   logic [OwedDepth-1:0][ClaimCountW-1:0] owed_count_d, owed_count_q;
   logic [OwedDepth-1:0][QueueDepth-1:0] owed_later_d, owed_later_q;
+  logic [OwedDepth-1:0][QueueIdxW-1:0] owed_pos_d, owed_pos_q;
+  logic [ClaimCountW-1:0] insert_count;
   logic [OwedDepth-1:0] start_owed;
   logic start_consume;
 
@@ -310,6 +312,8 @@ module cb_llr_in
     owed_tag_d = owed_tag_q;
     owed_count_d = owed_count_q;
     owed_later_d = owed_later_q;
+    owed_pos_d = owed_pos_q;
+    insert_count = claim_position - present_count;
 
     if (fill_start) begin
       for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
@@ -325,6 +329,7 @@ module cb_llr_in
             owed_tag_d[entry]   = owed_tag_d[entry+1];
             owed_count_d[entry] = owed_count_d[entry+1];
             owed_later_d[entry] = owed_later_d[entry+1];
+            owed_pos_d[entry]   = owed_pos_d[entry+1];
           end else begin
             owed_valid_d[entry] = 1'b0;
           end
@@ -338,22 +343,39 @@ module cb_llr_in
 
     if (claim_insert) begin
       if (&owed_valid_d) begin
+        // Forget the evicted claim as if its job had never been posted. The claims
+        // on its tag that were placed behind it no longer wait for its fill, which
+        // has not started, or the claim would have been retired.
+        for (int unsigned entry = 1; entry < OwedDepth; entry++) begin
+          if ((owed_tag_d[entry] == owed_tag_d[0]) && owed_later_d[0][owed_pos_d[entry]]
+              && (owed_count_d[entry] != '0)) begin
+            owed_count_d[entry] = owed_count_d[entry] - 1'b1;
+          end
+        end
+        if ((claim_tag_i == owed_tag_d[0]) && owed_later_d[0][claim_pos_i]
+            && (insert_count != '0)) begin
+          insert_count = insert_count - 1'b1;
+        end
+
         for (int unsigned entry = 0; entry + 1 < OwedDepth; entry++) begin
           owed_tag_d[entry]   = owed_tag_d[entry+1];
           owed_count_d[entry] = owed_count_d[entry+1];
           owed_later_d[entry] = owed_later_d[entry+1];
+          owed_pos_d[entry]   = owed_pos_d[entry+1];
         end
         owed_tag_d[OwedDepth-1]   = claim_tag_i;
-        owed_count_d[OwedDepth-1] = claim_position - present_count;
+        owed_count_d[OwedDepth-1] = insert_count;
         owed_later_d[OwedDepth-1] = claim_behind_i;
+        owed_pos_d[OwedDepth-1]   = claim_pos_i;
       end else begin
         for (int unsigned entry = 0; entry < OwedDepth; entry++) begin
           if (!placed && !owed_valid_d[entry]) begin
             placed = 1'b1;
             owed_valid_d[entry] = 1'b1;
             owed_tag_d[entry] = claim_tag_i;
-            owed_count_d[entry] = claim_position - present_count;
+            owed_count_d[entry] = insert_count;
             owed_later_d[entry] = claim_behind_i;
+            owed_pos_d[entry] = claim_pos_i;
           end
         end
       end
@@ -366,11 +388,13 @@ module cb_llr_in
       owed_tag_q   <= '0;
       owed_count_q <= '0;
       owed_later_q <= '0;
+      owed_pos_q   <= '0;
     end else begin
       owed_valid_q <= owed_valid_d;
       owed_tag_q   <= owed_tag_d;
       owed_count_q <= owed_count_d;
       owed_later_q <= owed_later_d;
+      owed_pos_q   <= owed_pos_d;
     end
   end
 

@@ -39,6 +39,15 @@ test-cb-llr-in-small:
 	@echo "test: cb_llr_in_tb (1 core, 64 units), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=1 -G SlotUnits=64)
 
+# Seeds whose random owed run evicts a claim that another owed claim on its tag
+# was placed behind, so CI reaches that case in both builds
+TESTS += test-cb-llr-in-evict
+
+test-cb-llr-in-evict:
+	@echo "test: cb_llr_in_tb at seeds that evict an owed claim ahead of another"
+	$(MAKE) --no-print-directory test-cb-llr-in-small SEED=4
+	$(MAKE) --no-print-directory test-cb-llr-in-large SEED=3
+
 TESTS += test-cb-sched-large test-cb-sched-small
 
 test-cb-sched-large:
