@@ -428,19 +428,11 @@ CI runs every test at seed 1. The targets below were also run at seeds 2, 3, 4 a
      - pass at seeds 2 and 3, fail at seed 4
      - pass
 
-The LLR ingest row was measured with ``make test-cb-llr-in-seeds``, which runs the test at seeds 1 to 40 in both builds and fails if any seed fails. ``LLR_IN_SEED_FIRST`` and ``LLR_IN_SEED_LAST`` set the range, and the logs go to ``build/llr_in_seeds``. The target is not part of CI. The small build fails at seeds 4 and 28 and the large build at seed 3. Every other seed passes in both builds.
+The seed table above was measured before the eviction fix below. The LLR ingest test is now run with ``make test-cb-llr-in-seeds``, which runs it at seeds 1 to 40 in both builds and fails if any seed fails. ``LLR_IN_SEED_FIRST`` and ``LLR_IN_SEED_LAST`` set the range, and the logs go to ``build/llr_in_seeds``. The target is not part of CI. On the RTL of this guide every seed from 1 to 40 passes in both builds.
 
-The testbench empties the slots before its directed owed cases, binding the older unbound fill first so that no orphan is raised. The random owed run drives the head job's wait as a scheduler does and compares the slots and the owed-fill list tag by tag after every step, each bind and the orphan count with a reference of the fill claims. In the reference, the fills of a tag that no job has bound belong, in arrival order, to the open claims on that tag in doorbell order. The interface specification says that the fills of claims removed by ``OWED_CLEAR`` are handled as if their jobs had never been posted, but does not say what an eviction does to the other claims on the tag. The reference takes the same rule for an evicted claim, so the later claims on its tag move up by one fill. After the first difference the run stops comparing and fails. Add ``+claim_trace`` to the simulator command (print it with ``make -n``) to list every claim, fill start, bind and orphan error of the random owed run.
+The testbench empties the slots before its directed owed cases, binding the older unbound fill first so that no orphan is raised. The random owed run drives the head job's wait as a scheduler does and compares the slots and the owed-fill list tag by tag after every step, each bind and the orphan count with a reference of the fill claims. In the reference, the fills of a tag that no job has bound belong, in arrival order, to the open claims on that tag in doorbell order, and an evicted claim is dropped from that order as the interface specification gives it. After the first difference the run stops comparing and fails. Add ``+claim_trace`` to the simulator command (print it with ``make -n``) to list every claim, fill start, bind and orphan error of the random owed run.
 
-Evictions occur at small seeds 4, 5 and 28 and large seeds 3, 28 and 40. The three failing seeds are the cases in which the evicted claim is older than another owed claim on its tag, and they are left failing as a known issue.
-
-.. list-table::
-   :header-rows: 1
-
-   * - failure
-     - cause
-   * - ``random owed step: tag d2 in 1 slots and 1 owed entries, reference 0 and 0`` (small build, seed 4, log time 76340000), the same for tag d1 at small seed 28 (75354000) and for tag d0 at large seed 3 (74426000)
-     - The claim of job 335 (tag d1) fills the list at 76245000 and evicts job 333 (tag d2). Job 334 (tag d2) is still owed, and it was placed behind job 333 (job 333's behind mask holds job 334's queue entry). The fill sent for job 333 then starts. The reference gives it to job 334's claim and drops it. The block stores it and keeps job 334 on the list, and drops the next d2 fill instead. This is a difference between the block and the reading above, to be settled in the interface specification or the design
+Evictions occur at small seeds 4, 5 and 28 and large seeds 3, 28 and 40. At small seeds 4 and 28 and large seed 3 the evicted claim was ahead of another owed claim on its tag. The block used to keep the evicted claim's place for those claims, so they let its fill pass and dropped the next one (``random owed step: tag d2 in 1 slots and 1 owed entries, reference 0 and 0`` at small seed 4). Each owed entry now keeps the queue position of its job, and an eviction moves every owed claim that was behind the evicted one up by one fill. ``make test-cb-llr-in-evict``, part of CI, runs small seed 4 and large seed 3, and both fail on the RTL before the fix.
 
 Not yet verified
 ----------------
