@@ -191,9 +191,9 @@ A fill takes the lower free slot when its first beat is accepted. Beats then go 
 Gather requests of the cores are granted round-robin, one beat a cycle for the whole block. The granted unit and beat are turned into a row address (8u - u + b, to avoid a multiplier) and registered, the slot RAM is read in the next cycle, and the data is registered once more, so a core sees its beat three cycles after its grant. A slot is written only while a fill is in progress and read only while it is bound, and a fill never goes into a bound slot, so the two never meet on one RAM.
 
 Owed fills
-   The owed-fill list keeps up to four claims of expired jobs, oldest first. An entry holds the fill tag, the number of fills with that tag that must start before its own, and a mask of the queue entries whose jobs named the same tag and were behind the expired job. When a fill starts, an entry of its tag with a count of 0 is removed and the fill is dropped. Every other entry of the tag counts down by one. A dropped fill is accepted up to ``tlast`` but is not written, does not mark its slot full and raises no input error. ``OWED_CLEAR`` empties the list.
+   The owed-fill list keeps up to four claims of expired jobs, oldest first. An entry holds the fill tag, the number of fills with that tag that must start before its own, the queue entry of its job, and a mask of the queue entries whose jobs named the same tag and were behind the expired job. When a fill starts, an entry of its tag with a count of 0 is removed and the fill is dropped. Every other entry of the tag counts down by one. A dropped fill is accepted up to ``tlast`` but is not written, does not mark its slot full and raises no input error. ``OWED_CLEAR`` empties the list.
 
-   The scheduler hands over one claim at a time (see Scheduler). The ingest places it in the order of claims on its tag. The position is the number of open claims ahead of it in the queue, plus the entries of the same tag whose mask contains the claim's queue entry. The unbound fills of that tag that are present take the first positions, in the order older slot, newer slot and fill in progress. If the position falls on one of them, that fill is dropped at once (an emptied slot, or a fill in progress that is dropped from then on). Otherwise an entry is added with the position less the present fills as its count, and the oldest entry is evicted if the list is full. The first beat of a fill is held back in the cycle a claim is placed, so that the fills counted by the claim do not change under it.
+   The scheduler hands over one claim at a time (see Scheduler). The ingest places it in the order of claims on its tag. The position is the number of open claims ahead of it in the queue, plus the entries of the same tag whose mask contains the claim's queue entry. The unbound fills of that tag that are present take the first positions, in the order older slot, newer slot and fill in progress. If the position falls on one of them, that fill is dropped at once (an emptied slot, or a fill in progress that is dropped from then on). Otherwise an entry is added with the position less the present fills as its count, and the oldest entry is evicted if the list is full. An eviction counts down by one every entry of the evicted tag whose queue entry is in the evicted entry's mask, and the new claim if its own queue entry is, because those claims counted the evicted claim's fill, which has not started. A job with an owed tag cannot be posted, so every such entry was already in the queue when the evicted entry took its mask. The first beat of a fill is held back in the cycle a claim is placed, so that the fills counted by the claim do not change under it.
 
    ``fill_active_o`` is high from the first beat of a fill to its ``tlast`` beat, also while the source pauses and for a dropped fill, so ``STATUS.IDLE`` stays low until the fill has ended.
 
