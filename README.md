@@ -77,16 +77,18 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | false alarms of the bit-exact model against the floating-point decoder, same eight RNTIs | at most 1.5 times | 5 (ib4) and 4 (ib3) against 5 over 1,200,000 noise-only candidates, too few to show the ratio | `make sweep-falsealarm` |
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
-| RTL line and branch coverage, both builds | 90% | 96.8% of lines, 97.2% of branches (cb_tbl lines 86.3%) | `make coverage` |
+| RTL line and branch coverage, both builds | 90% | 96.3% of lines, 97.4% of branches (cb_tbl lines 86.3%, cb_plan lines 87.2%), on the RTL of commit 1efdeef | `make coverage` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 34 killed, 4 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py run --ids ID`, `make mutants-prove` |
 | small build after synthesis, slow corner, 2,604 ps | no negative slack | +108 ps in the plain report, +16 ps on the synthesis tool's layout estimate (527,147 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps | no negative slack | +169 ps in the plain report, +12 ps on the layout estimate (1,941,835 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| synthesized netlist of the small build, from X in the simulator | passes one top-level test and leaves reset with every control output known | `smoke` and `dci` pass with every record equal to the RTL run, and the 14 control outputs are known from the fourth edge after each reset | `make netlist-sim` |
+| layout of the units below `cb_core`, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all ten units below `cb_core` pass on their present RTL, smallest setup slack 236 ps (`cb_path`, WC), smallest hold slack 2.1 ps (`cb_tbl`, BC); `cb_core`, `cb_core_slice` and `cb_top` not laid out | `make pnr`, `make pnr PNR_UNITS=<unit>` |
 
 The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 20,000 frames per point. The full model runs used four worker threads on a shared 8-core machine and took 1,300 s (`sweep-calibrate`), 908 s (`sweep-accuracy`), 67 s (`sweep-noise`) and 1,497 s (`sweep-falsealarm`) of wall time. The gaps per code and the calibration of the termination thresholds are in `dv/sweep/README.rst`. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated across aborts and skips, and the bank reference counts with ended pairs (see `dv/formal/README.rst`).
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6 and SciPy 1.17.1) and runs `make ci` on up to four jobs: the ROM package check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), and every self-checking test (`make test`), which includes the unit, core and top-level testbenches of both builds and the mutants. On a clean clone with two cores, `.ci/run` took 10 minutes 46 seconds. Single tests are make targets listed in `doc/verification.rst`. The long runs (`core-long`, `core-agree`, `core-noise`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `coverage`, `formal`, the `sweep-*` targets and `synth`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6 and SciPy 1.17.1) and runs `make ci` on up to four jobs: the ROM package check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), and every self-checking test (`make test`), which includes the unit, core and top-level testbenches of both builds and the mutants. On a clean clone with two cores, `.ci/run` took 10 minutes 46 seconds. Single tests are make targets listed in `doc/verification.rst`. The long runs (`core-long`, `core-agree`, `core-noise`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `test-cb-llr-in-seeds`, `coverage`, `formal`, `mutants-prove`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
 
 py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing per 38.212. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
 
@@ -98,5 +100,5 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The accuracy targets are missed after three table designs: the 4-bit gap is 0.49 dB at AL 8, A = 12, and the 3-bit gaps are 1.10, 1.27, 0.91, 1.55 and 1.82 dB at AL 2, A = 12, AL 4, A = 12 and 140, and AL 8, A = 12 and 140. | table design |
 | The false-alarm target is not shown: 200,000 noise-only candidates per code gave 5 alarms for the floating-point decoder and 5 and 4 for the bit-exact model over the six codes, a ratio of 1.0 and 0.8 whose 95% range reaches about 4. | statistics |
 | The termination thresholds end at most 0.1% of the correct calibration decodes, but up to 0.35% of the correct 3-bit AL 2, A = 12 frames at -1.5 dB in a separate run. Code class 2 (N = 128, K of 101 and up) has no calibration code and keeps its thresholds off, and L = 4 is not calibrated. | calibration frame count |
-| No layout, equivalence check or netlist simulation has been run. The gated core clock has been simulated with the behavioural model of the clock-gate wrapper only. | later work |
+| Layout and the equivalence check of the routed netlist have been run unit by unit up to `cb_pe`, but not on `cb_core`, `cb_core_slice` or either build of `cb_top`, so the gated core clock has no clock-tree timing yet. No DRC or LVS has been run with the PDK's rule decks. The synthesized netlist has run only the two small CI sets of top-level tests. | layout run time |
 | The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
