@@ -177,7 +177,7 @@ Verilator build and coverage
 
 The simulator counts no line coverage, so the top-level testbench is also built with Verilator. ``make top-verilator`` builds ``TOP_BUILD`` and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others). Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. One build takes about three minutes with two compile jobs (``TOP_VERILATOR_JOBS``). Both targets pass ``+verilator+error+limit+1000``, because Verilator otherwise stops at the first ``$error``.
 
-``make coverage`` builds the small and the large testbench with line and user coverage, runs each CI test of each build in a run of its own, and merges the data. It writes the annotated sources, an lcov file and ``report.txt`` into ``build/toptb/coverage`` and prints the line and branch coverage of each unit. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted, and there are no other exclusions. A test that fails in a coverage run fails the target after the report. The target takes about ten minutes and is not part of ``make ci``.
+``make coverage`` builds the small and the large testbench with line and user coverage, runs each CI test of each build in a run of its own, and merges the data. It writes the annotated sources, an lcov file and ``report.txt`` into ``build/toptb/coverage`` and prints the line and branch coverage of each unit. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted, and there are no other exclusions. A test that fails in a coverage run fails the target after the report. The target took 39 minutes on a shared 8-core machine, with 40 small-build and 20 large-build runs, and is not part of ``make ci``.
 
 Most uncovered lines are in constant functions that build ROM tables at elaboration (``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``), in unreachable ``default`` arms of state machines, or in the failure arms of internal consistency checks.
 
