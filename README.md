@@ -79,8 +79,8 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds | 90% | 96.3% of lines, 97.4% of branches (cb_tbl lines 86.3%, cb_plan lines 87.2%), on the RTL of commit 1efdeef | `make coverage` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 34 killed, 4 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py run --ids ID`, `make mutants-prove` |
-| small build after synthesis, slow corner, 2,604 ps | no negative slack | +108 ps in the plain report, +16 ps on the synthesis tool's layout estimate (527,147 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
-| large build after synthesis, slow corner, 2,604 ps | no negative slack | +169 ps in the plain report, +12 ps on the layout estimate (1,941,835 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| small build after synthesis, slow corner, 2,604 ps | no negative slack | +64 ps in the plain report, +8 ps on the synthesis tool's layout estimate (527,438 cells, commit 3f9700f) | `make synth TOP=cb_top SYNTH_BUILD=small` |
+| large build after synthesis, slow corner, 2,604 ps | no negative slack | +40 ps in the plain report, +2 ps on the layout estimate (1,940,980 cells, commit 3f9700f) | `make synth TOP=cb_top SYNTH_BUILD=large` |
 | synthesized netlist of the small build, from X in the simulator | passes one top-level test and leaves reset with every control output known | `smoke` and `dci` pass with every record equal to the RTL run, and the 14 control outputs are known from the fourth edge after each reset | `make netlist-sim` |
 | layout of the units below `cb_core`, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all ten units below `cb_core` pass on their present RTL, smallest setup slack 236 ps (`cb_path`, WC), smallest hold slack 2.1 ps (`cb_tbl`, BC); `cb_core`, `cb_core_slice` and `cb_top` not laid out | `make pnr`, `make pnr PNR_UNITS=<unit>` |
 
@@ -100,6 +100,6 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The accuracy targets are missed after three table designs: the 4-bit gap is 0.49 dB at AL 8, A = 12, and the 3-bit gaps are 1.10, 1.27, 0.91, 1.55 and 1.82 dB at AL 2, A = 12, AL 4, A = 12 and 140, and AL 8, A = 12 and 140. | table design |
 | The false-alarm target is not shown: 200,000 noise-only candidates per code gave 5 alarms for the floating-point decoder and 5 and 4 for the bit-exact model over the six codes, a ratio of 1.0 and 0.8 whose 95% range reaches about 4. | statistics |
 | The termination thresholds end at most 0.1% of the correct calibration decodes, but up to 0.35% of the correct 3-bit AL 2, A = 12 frames at -1.5 dB in a separate run. Code class 2 (N = 128, K of 101 and up) has no calibration code and keeps its thresholds off, and L = 4 is not calibrated. | calibration frame count |
-| Timing margins are thin in places: `cb_core` meets the plain synthesis report by 30 ps in its own run, and `cb_pe` and `cb_path` miss it by 126 ps and 140 ps in their own runs, on paths from inputs that a unit run charges the full input delay of `cb.sdc` (inside `cb_core` those inputs come from registers, and both builds meet it). The small build's report has moved by as much as 167 ps between commits whose changes lay outside the worst path (+31 ps on 78c1753, -136 ps on 35347cb). | synthesis variation; the routed units have 236 ps or more |
+| Timing margins are thin in places: `cb_core` meets the plain synthesis report by 30 ps in its own run, and `cb_pe` and `cb_path` miss it by 126 ps and 140 ps in their own runs, on paths from inputs that a unit run charges the full input delay of `cb.sdc` (inside `cb_core` those inputs come from registers, and both builds meet it). The report moves between commits whose changes lie outside the worst path: the large build gave +169 ps on 1efdeef and +40 ps on 3f9700f, which only changed the owed-fill list of `cb_llr_in`, and the small build +31 ps on 78c1753 and -136 ps on 35347cb. | synthesis variation; the routed units have 236 ps or more |
 | Layout and the equivalence check of the routed netlist have been run unit by unit up to `cb_pe`, but not on `cb_core`, `cb_core_slice` or either build of `cb_top`, so the gated core clock has no clock-tree timing yet. No DRC or LVS has been run with the PDK's rule decks. The synthesized netlist has run only the two small CI sets of top-level tests. | layout run time |
 | The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
