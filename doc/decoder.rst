@@ -39,7 +39,7 @@ Recovered values and indices
 
 The front end produces one 10-bit signed value per mother-code position (in the order after sub-block deinterleaving, called the d domain). Repeated positions are summed, punctured positions are 0, and shortened positions are +511. Each value is quantized to an index: a sign bit (1 means negative, favouring bit 1) and a magnitude class m, the number of thresholds T_1 to T_7 that |v| reaches (T_1 to T_3 in 3-bit mode). Both signs of magnitude 0 exist, and the hard decision of an index is its sign bit.
 
-In 3-bit mode every magnitude that the decoder produces or looks up is clamped to 3. That holds for f and g outputs and for the metric table.
+In 3-bit mode the channel quantizer alone is reduced. The value +511 of a shortened position gets magnitude 7 in both modes, so the channel indices of a 3-bit decode have magnitudes 0 to 3 and 7. The f, g and metric lookups use all eight magnitudes in both modes, and nothing is clamped.
 
 Tree and node classes
 ---------------------
@@ -139,6 +139,8 @@ The decode ends at once with status early-terminated in two cases:
 * after the decisions of a node with checkpoint mark k, the smallest metric among the active paths is greater than the set's threshold C[c][k] of the pair's code class c (0xFFFF never triggers, because a metric cannot reach it).
 
 The code class is ``c = 3(n - 7) + r``, where n is log2 N (7, 8 or 9) and r is 0 for K up to 56, 1 for K from 57 to 100 and 2 for K from 101 up. The penalty that a correct frame collects by a checkpoint grows with the number of frozen leaves before it, so each class has its own thresholds. PBCH (N = 512, K = 56) is class 6.
+
+A pair can also be stopped before it is decoded, by the stop bit of its level and K bucket in the chosen set's image, as the interface specification describes. The decoder never sees such a pair.
 
 The checks follow every node but the last, whose outcome the final selection decides. An early-terminated result reports the smallest active metric, the RNTI index 0xF and a zero payload.
 

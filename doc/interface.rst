@@ -372,7 +372,12 @@ The pairs of a job are numbered 0 to P-1 in candidate order and, within a candid
 
 K, E and A' follow the decoder algorithm document (A' = max(A, 12) and K = A' + 24 for DCI, K = 56 and A' = 32 for PBCH, E = 108 x level).
 
-A valid pair is handed to a core together with a snapshot of the table store taken in the cycle it is dispatched: the generation, the bank map of the 16 sets and the 15 active boundaries. The core gathers the candidate's E LLRs, e_k being LLR (k mod 108) of unit first unit + floor(k/108), and chooses a set. With ``JOB_HDR1`` force set, the set is the forced one. Otherwise the set is the number of boundaries b (1 to 15) for which ``16 x S >= B_b x E``, where S is the sum of |e_k| over the E LLRs and B_b is active boundary b of the snapshot. Boundaries are unsigned with 4 fractional bits, in units of the 8-bit LLR. If the chosen set is not mapped in the snapshot, the pair reports no-table and is not decoded. Otherwise the pair is rate-recovered, quantized with the set's thresholds and decoded with its tables, as the decoder algorithm document specifies.
+A valid pair is handed to a core together with a snapshot of the table store taken in the cycle it is dispatched: the generation, the bank map of the 16 sets and the 15 active boundaries. The core gathers the candidate's E LLRs, e_k being LLR (k mod 108) of unit first unit + floor(k/108), and chooses a set. With ``JOB_HDR1`` force set, the set is the forced one. Otherwise the set is the number of boundaries b (1 to 15) for which ``16 x S >= B_b x E``, where S is the sum of |e_k| over the E LLRs and B_b is active boundary b of the snapshot. Boundaries are unsigned with 4 fractional bits, in units of the 8-bit LLR. If the chosen set is not mapped in the snapshot, the pair reports no-table and is not decoded. If the set was chosen from S and its image has the stop bit of the pair, the pair is stopped and is not decoded (see Stopped pairs). Otherwise the pair is rate-recovered, quantized with the set's thresholds and decoded with its tables, as the decoder algorithm document specifies.
+
+Stopped pairs
+   A noise-only candidate has a smaller mean LLR magnitude than a decodable frame of the same code, so it picks a lower set. Each image therefore has a stop bit S[l][b] for every level and K bucket. The level index l is 0, 1, 2, 3 and 4 for DCI at aggregation levels 1, 2, 4, 8 and 16, and 5 for PBCH. The K bucket is b = floor((K - 36) / 8), from 0 for K of 36 to 43 up to 16 for K = 164. A pair whose set was chosen from S is stopped when bit S[l][b] of that set's image is 1. A forced set never stops a pair, and an image whose stop bits are all 0 stops none.
+
+   A stopped pair reports status early-terminated with metric 0, cycle count 0, RNTI index 0xF, RNTI value 0 and a zero payload, together with its A', the chosen set and the snapshot's generation. Its core releases the pair's table references and takes its next pair as soon as the stop is known, without waiting for the decode of the pair ahead of it, so results leave a core out of pair order and the reorder buffer restores the order. A job expiry that reaches a stopped pair before its result is handed over ends it as aborted, like any pair held by a core.
 
 Deadlines and abort
 -------------------
@@ -450,7 +455,10 @@ Image format
      - 16 + 10(t-1) to 25 + 10(t-1), t = 1 to 7
      - quantizer threshold T_t, unsigned
    * - 1
-     - all
+     - 20l + b, l = 0 to 5, b = 0 to 16
+     - stop bit S[l][b] of level l and K bucket b, see Stopped pairs
+   * - 1
+     - 20l + 17 to 20l + 19, and 120 to 127
      - reserved
    * - 2 + 6(d-1) to 7 + 6(d-1), d = 1 to 9
      - 768-bit depth block, counted from bit 0 of its first beat
@@ -478,7 +486,10 @@ Image format
      - CRC-32 of bytes 0 to 1007, the reflected IEEE 802.3 CRC with initial value and final XOR 0xFFFFFFFF (as zlib computes it), little-endian
 
 Indices and quantizer
-   An index is 4 bits: bit 3 is the sign (1 is negative and favours bit 1) and bits 2 to 0 are a magnitude class. A recovered 10-bit signed value v gets sign ``v < 0`` and magnitude equal to the number of thresholds T_1 to T_7 that |v| reaches (|v| >= T_t). In 3-bit mode only T_1 to T_3 count, and every magnitude in f, g and metric lookups is clamped to 3.
+   An index is 4 bits: bit 3 is the sign (1 is negative and favours bit 1) and bits 2 to 0 are a magnitude class. A recovered 10-bit signed value v gets sign ``v < 0`` and magnitude equal to the number of thresholds T_1 to T_7 that |v| reaches (|v| >= T_t). In 3-bit mode only T_1 to T_3 count. The value +511, which only a shortened position can have, gets magnitude 7 in both modes, so in a 3-bit set magnitude 7 stands for a known bit. The 3-bit mode reduces the quantizer alone. The f, g and metric tables of a 3-bit set keep eight magnitudes at every depth, and nothing is clamped.
+
+LLR scale
+   The sets and their boundaries assume that an input LLR of 8 steps stands for a log-likelihood ratio of 1, saturated at 127 (and -128 read as -127). A demapper that delivers another scale still gets correct decodes from every set, but the set choice, and with it the stop bits and termination thresholds, were calibrated at this scale and at LLRs 1 dB smaller (each LLR multiplied by 10^(-1/20)).
 
 Rate recovery
    A core accumulates the candidate's E LLRs into N signed 10-bit values, as 3GPP TS 38.212 5.4.1 implies. With repetition (E >= N), LLR e_k adds into position k mod N. With puncturing, e_k goes to position k + N - E and positions below N - E are 0. With shortening, e_k goes to position k and positions from E up are +511. The value at position n then belongs to mother-code bit J(n), where J is the sub-block interleaver of 38.212 5.4.1.1.
@@ -538,7 +549,7 @@ Bit i of a record is bit (i mod 8) of byte floor(i/8), so bits 0 to 127 are the 
      - decoded to the end, no path passed
    * - 2
      - early-terminated
-     - the decoder stopped early, as the decoder algorithm document specifies
+     - the decoder stopped early, as the decoder algorithm document specifies, or the pair was stopped before decoding (see Stopped pairs)
    * - 3
      - invalid
      - not decoded, see Pairs

@@ -47,6 +47,15 @@ package cb_pkg;
   localparam int unsigned TailFirstRow = 56;
   localparam int unsigned TailBlockW = 896;
   localparam int unsigned TailThresholdBase = 432;
+  // Stop bits in image row 1, 20 bits a level index (AL 1, 2, 4, 8, 16, PBCH)
+  localparam int unsigned StopMaskRow = 1;
+  localparam int unsigned StopLevels = 6;
+  localparam int unsigned StopLevelFieldW = 20;
+  localparam int unsigned StopBuckets = 17;
+  localparam int unsigned StopBucketW = 5;
+  localparam int unsigned StopBucketStep = 8;
+  localparam int unsigned StopMinK = 36;
+  localparam int unsigned StopLevelPbch = 5;
 
   // Code and decoder
   localparam int unsigned MaxN = 512;
