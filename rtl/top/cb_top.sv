@@ -1,5 +1,7 @@
 // Castlebar-SCL top level
 
+`include "cb_assert.svh"
+
 module cb_top
   import cb_pkg::*;
 #(
@@ -485,5 +487,161 @@ module cb_top
         .busy_o            (core_busy[core])
     );
   end
+
+  // Port checks
+`ifndef CB_ASSERT_OFF
+  logic       axis_fire;
+  logic       axis_in_fill_q;
+  logic       axil_aw_fire;
+  logic       axil_w_fire;
+  logic       axil_b_fire;
+  logic       axil_ar_fire;
+  logic       axil_r_fire;
+  logic [1:0] axil_aw_owed_q;
+  logic [1:0] axil_w_owed_q;
+  logic [1:0] axil_ar_owed_q;
+  logic       aw_fire;
+  logic       w_fire;
+  logic       b_fire;
+  logic       ar_fire;
+  logic       r_fire;
+  logic       aw_taken_q;
+  logic       w_taken_q;
+  logic [7:0] aw_len_q;
+  logic [7:0] w_beats_q;
+  logic [7:0] w_burst_len;
+  logic       ar_taken_q;
+  logic       any_ready;
+  logic       any_valid;
+
+  assign axis_fire = s_axis_tvalid && s_axis_tready;
+  assign axil_aw_fire = s_axil_awvalid && s_axil_awready;
+  assign axil_w_fire = s_axil_wvalid && s_axil_wready;
+  assign axil_b_fire = s_axil_bvalid && s_axil_bready;
+  assign axil_ar_fire = s_axil_arvalid && s_axil_arready;
+  assign axil_r_fire = s_axil_rvalid && s_axil_rready;
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign ar_fire = m_axi_arvalid && m_axi_arready;
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+
+  assign any_ready = s_axis_tready || s_axil_awready || s_axil_wready || s_axil_arready
+      || m_axi_bready || m_axi_rready;
+  assign any_valid = s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid
+      || m_axi_arvalid;
+
+  // Data beats count against the accepted address, or the offered one when data leads
+  assign w_burst_len = aw_taken_q ? aw_len_q : m_axi_awlen;
+
+  // Count requests that still owe a response
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_in_fill_q <= 1'b0;
+      axil_aw_owed_q <= '0;
+      axil_w_owed_q <= '0;
+      axil_ar_owed_q <= '0;
+      aw_taken_q <= 1'b0;
+      w_taken_q <= 1'b0;
+      aw_len_q <= '0;
+      w_beats_q <= '0;
+      ar_taken_q <= 1'b0;
+    end else begin
+      if (axis_fire) begin
+        axis_in_fill_q <= !s_axis_tlast;
+      end
+      axil_aw_owed_q <= axil_aw_owed_q + 2'(axil_aw_fire) - 2'(axil_b_fire);
+      axil_w_owed_q  <= axil_w_owed_q + 2'(axil_w_fire) - 2'(axil_b_fire);
+      axil_ar_owed_q <= axil_ar_owed_q + 2'(axil_ar_fire) - 2'(axil_r_fire);
+      if (aw_fire) begin
+        aw_taken_q <= 1'b1;
+        aw_len_q   <= m_axi_awlen;
+      end
+      if (w_fire) begin
+        w_beats_q <= m_axi_wlast ? '0 : w_beats_q + 8'd1;
+        w_taken_q <= w_taken_q || m_axi_wlast;
+      end
+      if (b_fire) begin
+        aw_taken_q <= 1'b0;
+        w_taken_q  <= 1'b0;
+      end
+      if (ar_fire) begin
+        ar_taken_q <= 1'b1;
+      end else if (r_fire && m_axi_rlast) begin
+        ar_taken_q <= 1'b0;
+      end
+    end
+  end
+`endif
+
+  // Quiet ports through reset and the synchronizer cycles
+  `CB_ASSERT_AT(NoReadyInReset, !rst_n |-> !any_ready, clk_i, 1'b1)
+  `CB_ASSERT_AT(NoValidInReset, !rst_n |-> !any_valid, clk_i, 1'b1)
+  `CB_ASSERT_AT(NoIrqInReset, !rst_n |-> !irq_o, clk_i, 1'b1)
+
+  // Known control outputs
+  `CB_ASSERT_KNOWN(TreadyKnown, s_axis_tready)
+  `CB_ASSERT_KNOWN(AxilAwreadyKnown, s_axil_awready)
+  `CB_ASSERT_KNOWN(AxilWreadyKnown, s_axil_wready)
+  `CB_ASSERT_KNOWN(AxilBvalidKnown, s_axil_bvalid)
+  `CB_ASSERT_KNOWN(AxilArreadyKnown, s_axil_arready)
+  `CB_ASSERT_KNOWN(AxilRvalidKnown, s_axil_rvalid)
+  `CB_ASSERT_KNOWN(AwvalidKnown, m_axi_awvalid)
+  `CB_ASSERT_KNOWN(WvalidKnown, m_axi_wvalid)
+  `CB_ASSERT_KNOWN(BreadyKnown, m_axi_bready)
+  `CB_ASSERT_KNOWN(ArvalidKnown, m_axi_arvalid)
+  `CB_ASSERT_KNOWN(RreadyKnown, m_axi_rready)
+  `CB_ASSERT_KNOWN(IrqKnown, irq_o)
+  `CB_ASSERT(AxilBPayloadKnown, s_axil_bvalid |-> !$isunknown(s_axil_bresp))
+  `CB_ASSERT(AxilRPayloadKnown, s_axil_rvalid |-> !$isunknown({s_axil_rresp, s_axil_rdata}))
+  `CB_ASSERT(AwPayloadKnown, m_axi_awvalid |-> !$isunknown({m_axi_awaddr, m_axi_awlen,
+                                                            m_axi_awsize, m_axi_awburst}))
+  `CB_ASSERT(WPayloadKnown, m_axi_wvalid |-> !$isunknown({m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
+  `CB_ASSERT(ArPayloadKnown, m_axi_arvalid |-> !$isunknown({m_axi_araddr, m_axi_arlen,
+                                                            m_axi_arsize, m_axi_arburst}))
+
+  // Register port responses
+  `CB_ASSERT(AxilBHeld, s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  `CB_ASSERT(AxilRHeld, s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata)
+                        && $stable(s_axil_rresp))
+  `CB_ASSERT(AxilBAfterWrite, s_axil_bvalid |-> axil_aw_owed_q != '0 && axil_w_owed_q != '0)
+  `CB_ASSERT(AxilRAfterRead, s_axil_rvalid |-> axil_ar_owed_q != '0)
+  `CB_ASSERT(AxilWritesOwed, axil_aw_owed_q <= 2'd2 && axil_w_owed_q <= 2'd2)
+  `CB_ASSERT(AxilReadsOwed, axil_ar_owed_q <= 2'd1)
+
+  // Record writes
+  `CB_ASSERT(AwHeld, m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr)
+                     && $stable(m_axi_awlen) && $stable(m_axi_awsize) && $stable(m_axi_awburst))
+  `CB_ASSERT(WHeld, m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata)
+                    && $stable(m_axi_wstrb) && $stable(m_axi_wlast))
+  `CB_ASSERT(
+      AwShape,
+      m_axi_awvalid |-> m_axi_awburst == 2'd1 && m_axi_awsize == 3'd4 && m_axi_awlen <= 8'd15)
+  `CB_ASSERT(
+      AwInPage,
+      m_axi_awvalid |-> 13'(m_axi_awaddr[11:0]) + 13'({m_axi_awlen, 4'd0}) + 13'd16 <= 13'd4096)
+  `CB_ASSERT(WStrobeFull, m_axi_wvalid |-> &m_axi_wstrb)
+  `CB_ASSERT(AwOneOutstanding, m_axi_awvalid |-> !aw_taken_q)
+  `CB_ASSERT(WOneOutstanding, m_axi_wvalid |-> !w_taken_q)
+  `CB_ASSERT(WHasAddress, m_axi_wvalid |-> aw_taken_q || m_axi_awvalid)
+  `CB_ASSERT(WLastOnLastBeat, m_axi_wvalid |-> m_axi_wlast == (w_beats_q == w_burst_len))
+  `CB_ASSERT(BAfterBurst, b_fire |-> aw_taken_q && w_taken_q)
+  `CB_ASSERT(AwNotWhenStopped, m_axi_awvalid && !$past(m_axi_awvalid) |-> !$past(stop))
+
+  // Image reads
+  `CB_ASSERT(ArHeld, m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr)
+                     && $stable(m_axi_arlen) && $stable(m_axi_arsize) && $stable(m_axi_arburst))
+  `CB_ASSERT(
+      ArShape,
+      m_axi_arvalid |-> m_axi_arburst == 2'd1 && m_axi_arsize == 3'd4 && m_axi_arlen <= 8'd15)
+  `CB_ASSERT(
+      ArInPage,
+      m_axi_arvalid |-> 13'(m_axi_araddr[11:0]) + 13'({m_axi_arlen, 4'd0}) + 13'd16 <= 13'd4096)
+  `CB_ASSERT(ArOneOutstanding, m_axi_arvalid |-> !ar_taken_q)
+  `CB_ASSERT(RAfterRead, r_fire |-> ar_taken_q)
+  `CB_ASSERT(ArNotWhenStopped, m_axi_arvalid && !$past(m_axi_arvalid) |-> !$past(stop))
+
+  // LLR stream
+  `CB_ASSERT(FillNotWhenStopped, axis_fire && !axis_in_fill_q |-> !stop)
 
 endmodule
