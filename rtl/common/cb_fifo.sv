@@ -87,6 +87,7 @@ module cb_fifo #(
   `CB_ASSERT(NoPopWhenEmpty, pop_fire |-> count_q != '0)
   `CB_ASSERT(CountFollowsTransfers, $past(rst_ni) |-> count_q == $past(count_q) + CountWidth'($past
                                     (push_fire)) - CountWidth'($past(pop_fire)))
+  `CB_ASSERT(PopHeld, pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(pop_data_o))
   `CB_COVER(FillToFull, push_fire && count_q == FullCount - 1'b1)
   `CB_COVER(PushPopTogether, push_fire && pop_fire)
 

@@ -1,5 +1,7 @@
 // Reset synchronizer
 
+`include "cb_assert.svh"
+
 module cb_reset_sync (
     input  logic clk_i,
     input  logic rst_ni,
@@ -20,5 +22,10 @@ module cb_reset_sync (
   end
 
   assign rst_no = sync_q[Stages-1];
+
+  // Assert at once, release only after two sampled edges with rst_ni high
+  `CB_ASSERT_AT(HeldInReset, !rst_ni |=> !rst_no, clk_i, 1'b1)
+  `CB_ASSERT_AT(ReleaseAfterTwoEdges,
+                rst_no && !$past(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2), clk_i, 1'b1)
 
 endmodule
