@@ -544,5 +544,18 @@ module cb_csr
              doorbell_finish |-> (doorbell_result_i != 3'd0) && (doorbell_result_i != 3'd7))
   `CB_ASSERT(no_write_during_doorbell, doorbell_wait_q |-> !wr_fire)
   `CB_ASSERT_KNOWN(core_state_known, core_state_i)
+  `CB_ASSERT(rresp_stable, s_axil_rvalid_o && !s_axil_rready_i |=> $stable(s_axil_rresp_o))
+  `CB_ASSERT(aw_kept_until_write,
+             aw_held_q && !wr_fire && !doorbell_finish |=> aw_held_q && $stable(aw_addr_q))
+  `CB_ASSERT(w_kept_until_write, w_held_q && !wr_fire && !doorbell_finish |=> w_held_q && $stable
+                                 (w_data_q) && $stable(w_strb_q))
+  `CB_ASSERT(one_command, $onehot0({stage_we_o, doorbell_o, ring_reset_o, load_start_o,
+                                    load_nobank_o, commit_o, abort_o, owed_clear_o}))
+  `CB_ASSERT_KNOWN(awready_known, s_axil_awready_o)
+  `CB_ASSERT_KNOWN(wready_known, s_axil_wready_o)
+  `CB_ASSERT_KNOWN(arready_known, s_axil_arready_o)
+  `CB_ASSERT_KNOWN(bvalid_known, s_axil_bvalid_o)
+  `CB_ASSERT_KNOWN(rvalid_known, s_axil_rvalid_o)
+  `CB_ASSERT_KNOWN(irq_known, irq_o)
 
 endmodule

@@ -591,6 +591,11 @@ module cb_llr_in
   `CB_ASSERT(ReleaseBound, release_i |-> bound_q[release_slot_i])
   `CB_ASSERT(NoBindAndReleaseSameSlot, bind_i && release_i |-> bind_slot_i != release_slot_i)
   `CB_ASSERT(GrantOneHot, $onehot0(gather_gnt_o))
+  `CB_ASSERT(GrantRequested, (gather_gnt_o & ~gather_req_i) == '0)
+  `CB_ASSERT(ReturnOneHot, $onehot0(gather_rvalid_o))
+  `CB_ASSERT(ReturnAfterThree, $past(rst_ni) && $past(rst_ni, 2) && $past(rst_ni, 3)
+                               |-> gather_rvalid_o == $past(gather_gnt_o, 3))
+  `CB_ASSERT_KNOWN(TreadyKnown, s_axis_tready_o)
   `CB_ASSERT(GatherBound, any_grant |-> bound_q[grant_slot])
   `CB_ASSERT(GatherInRange,
              any_grant |-> 32'(grant_unit) < SlotUnits && 32'(grant_beat) < BeatsPerUnit)

@@ -483,5 +483,13 @@ module cb_tbl
   `CB_ASSERT(araddr_stable, m_axi_arvalid_o && !m_axi_arready_i |=> $stable(m_axi_araddr_o))
   `CB_ASSERT(rvalid_in_burst, m_axi_rvalid_i |-> load_state_q == LOAD_DATA)
   `CB_ASSERT(crc_idle_at_start, load_start_i |-> !crc_busy)
+  `CB_ASSERT(no_grant_in_dma_write, dma_write |-> rd_gnt_o == '0)
+  `CB_ASSERT(one_return, $onehot0(rd_rvalid_o))
+  `CB_ASSERT(return_after_two, $past(rst_ni) && $past(rst_ni, 2) |-> rd_rvalid_o == $past(rd_gnt_o,
+                                                                                          2))
+  `CB_ASSERT(burst_of_sixteen,
+             m_axi_rvalid_i && m_axi_rready_o |-> m_axi_rlast_i == (load_beat_q[3:0] == 4'hf))
+  `CB_ASSERT_KNOWN(arvalid_known, m_axi_arvalid_o)
+  `CB_ASSERT_KNOWN(rready_known, m_axi_rready_o)
 
 endmodule
