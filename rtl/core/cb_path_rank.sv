@@ -263,6 +263,8 @@ module cb_path_rank
   `CB_ASSERT(rank_lanes_in_span, in_valid_i |-> &lanes_in_span)
   `CB_ASSERT(rank_no_overlap, in_valid_i |-> !stage_valid_q)
   `CB_ASSERT(rank_lead_matches, out_valid_o |-> lead_matches)
+  `CB_ASSERT(rank_latency, $past(rst_ni) && $past(rst_ni, 2) |-> out_valid_o == $past(in_valid_i, 2
+                                                                                         ))
 `endif
 
 endmodule

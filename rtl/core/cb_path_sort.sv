@@ -199,6 +199,8 @@ module cb_path_sort
   `CB_ASSERT(sort_list_size,
              in_valid_i |-> (list_size_i >= CountW'(1) && list_size_i <= CountW'(NumPaths)))
   `CB_ASSERT_KNOWN(sort_out_valid_known, out_valid_o)
+  `CB_ASSERT(sort_latency, $past(rst_ni) && $past(rst_ni, 2) |-> out_valid_o == $past(in_valid_i, 2
+                                                                                         ))
 `endif
 
 endmodule

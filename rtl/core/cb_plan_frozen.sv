@@ -262,5 +262,7 @@ module cb_plan_frozen
   `CB_ASSERT(KFound, done_o |-> remaining_q == '0)
   `CB_ASSERT(NoStartWhileBusy, start_i |-> !busy_q || done_q)
   `CB_ASSERT_KNOWN(DoneKnown, done_o)
+  `CB_ASSERT(DonePulse, done_o |=> !done_o)
+  `CB_ASSERT(DoneWhileBusy, done_o |-> busy_q)
 
 endmodule

@@ -192,5 +192,6 @@ module cb_plan_info
   `CB_ASSERT(NoStartWhileBusy, start_i |-> !busy_q || done_q)
   `CB_ASSERT(HalfStable, fetch_valid_q && !start_i |-> half_i == fetch_half_q)
   `CB_ASSERT_KNOWN(DoneKnown, done_o)
+  `CB_ASSERT(DonePulse, done_o |=> !done_o)
 
 endmodule

@@ -203,5 +203,6 @@ module cb_plan_tree
   `CB_ASSERT(CodeSizeInRange, busy_q |-> n_log2_i >= 4'd5 && n_log2_i <= 4'(LogMaxN))
   `CB_ASSERT_KNOWN(NodeWriteKnown, node_we_o)
   `CB_ASSERT_KNOWN(DoneKnown, done_o)
+  `CB_ASSERT(DonePulse, done_o |=> !done_o)
 
 endmodule
