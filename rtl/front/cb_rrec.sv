@@ -458,5 +458,6 @@ module cb_rrec
              gather_done_o |-> !gather_open_q && !(acc_valid_q && acc_last_q && kill_done_q))
   `CB_ASSERT(KillStopsRequests, kill_i |-> !gather_req_o)
   `CB_ASSERT_KNOWN(RequestKnown, gather_req_o)
+  `CB_ASSERT(ReadReturnNext, $past(rst_ni) |-> rd_valid_o == $past(rd_valid_i))
 
 endmodule
