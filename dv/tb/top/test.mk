@@ -29,7 +29,7 @@ TESTS += top-test top-large-test
 
 .PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames top-code-frames
 .PHONY: top-large-test top-large-throughput top-verilator coverage
-.PHONY: top-abort-test top-large-abort-test
+.PHONY: top-abort-test top-large-abort-test top-planted top-planted-run
 
 # Table images come from the table generator, written once into the build folder
 $(TOP_TB_IMAGES)/boundaries.txt: tables/gen_tables.py tables/image.py
@@ -89,6 +89,18 @@ top-large-abort-test: top-images
 top-large-throughput: top-images
 	@echo "test: throughput of the large build, seed $(SEED)"
 	$(call top_sim,large) $(TOP_TB_ARGS) +tests=throughput,throughput16 +watchdog=4000000
+
+# Deliberate faults in copies of the RTL, each of which must fire its named check
+TOP_PLANTED_DIR := $(TOP_TB_BUILD)/planted
+PLANTED_TESTS ?= smoke
+
+top-planted: top-images
+	@echo "test: planted faults against the port checks, seed $(SEED)"
+	$(PYTHON) $(TOP_TB)/planted.py --work $(TOP_PLANTED_DIR) --build-dir $(BUILD_DIR) --seed $(SEED)
+
+# One run of the small build on the RTL under RTL_ROOT, called by planted.py
+top-planted-run: top-images
+	$(call top_sim,small) $(TOP_TB_ARGS) +tests=$(PLANTED_TESTS) +watchdog=300000
 
 top-long: top-images
 	@echo "test: top-level long set, seed $(SEED)"
