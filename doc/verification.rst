@@ -172,6 +172,45 @@ The tests run in the following sets.
      - ``smoke``
      - no
 
+Port checks
+-----------
+
+Every unit except the clock gate carries concurrent assertions written with the macros of ``rtl/include/cb_assert.svh``. Synthesis and Yosys leave them out. A failing assertion reports an error, which makes the simulator run and its make target fail, and the Verilator builds compile them with ``--assert``. Most are disabled while the unit's reset is low.
+
+``cb_top`` checks its own ports against the rules of the interface specification. Each rule concerns what the block drives, alone or in a handshake, and none is asserted on the inputs from the host or the stream source alone. Its bookkeeping (responses owed on the register port, the accepted write address and its length, the data beats of the burst, the outstanding read burst and whether a fill is open) is kept in registers that exist only in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertions
+     - rule
+   * - ``NoReadyInReset``, ``NoValidInReset``, ``NoIrqInReset``
+     - Every ready and valid that the block drives, and ``irq_o``, are low while the synchronized reset is low, that is while ``rst_ni`` is low and for the two synchronizer cycles after it rises. These three are not disabled by reset.
+   * - ``TreadyKnown``, ``AxilAwreadyKnown``, ``AxilWreadyKnown``, ``AxilBvalidKnown``, ``AxilArreadyKnown``, ``AxilRvalidKnown``, ``AwvalidKnown``, ``WvalidKnown``, ``BreadyKnown``, ``ArvalidKnown``, ``RreadyKnown``, ``IrqKnown``
+     - Every ready and valid that the block drives, and ``irq_o``, is known in every cycle with ``rst_ni`` high.
+   * - ``AxilBPayloadKnown``, ``AxilRPayloadKnown``, ``AwPayloadKnown``, ``WPayloadKnown``, ``ArPayloadKnown``
+     - The payload of every offered response, address or data beat is known.
+   * - ``AxilBHeld``, ``AxilRHeld``, ``AwHeld``, ``WHeld``, ``ArHeld``
+     - An offered register response, burst address or write beat stays offered and unchanged until it is taken.
+   * - ``AxilBAfterWrite``, ``AxilRAfterRead``, ``AxilWritesOwed``, ``AxilReadsOwed``
+     - A register write response is offered only while an accepted address and an accepted data beat wait for one, and a read response only while an accepted read address does. At most two writes and one read wait for a response.
+   * - ``AwShape``, ``ArShape``, ``WStrobeFull``
+     - Every burst is INCR of 16-byte beats and at most 16 beats long, and every write strobe is set.
+   * - ``AwInPage``, ``ArInPage``
+     - No burst crosses a 4 KB boundary.
+   * - ``AwOneOutstanding``, ``WOneOutstanding``, ``ArOneOutstanding``
+     - No write address or write data of a new burst is offered before the write response of the last one, and no read address before the last beat of the previous read burst.
+   * - ``WHasAddress``, ``WLastOnLastBeat``
+     - Write data is offered only with its address offered or accepted, and a burst has exactly AWLEN + 1 beats with WLAST on the last.
+   * - ``BAfterBurst``, ``RAfterRead``
+     - A write response is taken only after the burst's address and last data beat were accepted, and read data only while a read burst is outstanding.
+   * - ``AwNotWhenStopped``, ``ArNotWhenStopped``, ``FillNotWhenStopped``
+     - No record burst, table read burst or fill starts while ``CTRL.STOP`` is set.
+
+``make top-planted`` shows that the checks can fail. It applies each deliberate test bug of ``dv/tests/cases/top/planted.tsv`` to a copy of the RTL in ``build/toptb/planted``, runs the named tests of the small build on the copy, and counts the bug as caught when the run fails and its log holds the row's message. The target fails on a bug that is not caught. The bugs are one-line changes: a burst length one beat longer than the data sent (``WLastOnLastBeat``), ``awready`` and ``tready`` raised in reset (``NoReadyInReset``), a write response held after it was taken (``AxilBAfterWrite``), an unknown ``irq_o`` (``IrqKnown``), a write strobe cleared (``WStrobeFull``), a burst address moved to 32 bytes below a 4 KB boundary (``AwInPage``), a record burst started under ``STOP`` (``AwNotWhenStopped``), a read address offered during the read burst (``ArOneOutstanding``) and a read address that moves while it waits (``ArHeld``). At seed 1 all ten are caught, and the target took about three minutes. It is not part of ``make ci``. The burst length bug was also run by hand in a Verilator build of the small testbench with ``smoke``, and ``WLastOnLastBeat`` fired there too.
+
+Dropping the 4 KB limit from the burst size in ``cb_out`` is not caught by the top-level tests ``ring`` and ``doorbell`` at seed 1, because none of their bursts reaches a 4 KB boundary with more records ready than fit below it. ``test-cb-out`` catches it (``NoPageCross`` and the testbench's own 4 KB check).
+
 Verilator build and coverage
 ----------------------------
 
@@ -373,6 +412,9 @@ Make targets
      - no
    * - ``top-smoke``, ``top-long``, ``top-large-throughput``
      - the top-level sets above
+     - no
+   * - ``top-planted``
+     - every deliberate test bug of the port checks is caught by its check
      - no
    * - ``core-verilator``, ``top-verilator``, ``coverage``
      - the core and top-level testbenches built with Verilator, and line and branch coverage
