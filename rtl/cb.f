@@ -33,6 +33,9 @@ core/cb_path_post.sv
 core/cb_path_psum.sv
 core/cb_path_rank.sv
 core/cb_path_sort.sv
+core/cb_path_ctrl_walk.sv
+core/cb_path_ctrl_child.sv
+core/cb_path_ctrl_best.sv
 core/cb_path_ctrl.sv
 core/cb_path.sv
 core/cb_core.sv

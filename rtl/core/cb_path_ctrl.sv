@@ -96,7 +96,6 @@ module cb_path_ctrl
     output logic                                                         busy_o
 );
 
-  localparam int unsigned OffsetW = LogMaxN + 1;
   localparam int unsigned StepW = $clog2(MaxL);
   localparam int unsigned LaneLog = $clog2(Lanes);
 
@@ -113,31 +112,14 @@ module cb_path_ctrl
     StDone
   } state_e;
 
-  typedef struct packed {
-    logic                found;
-    logic [PathIdxW-1:0] slot;
-    logic [MetricW-1:0]  metric;
-  } best_t;
-
   state_e state_d, state_q;
 
   // Decode position
   logic [CountW-1:0] list_count_q;
-  logic [NodeIdxW:0] node_idx_d, node_idx_q;
-  logic [OffsetW-1:0] offset_d, offset_q;
-  logic [3:0] op_level_d, op_level_q;
-  logic [DepthW-1:0] op_depth_q;
-  logic [3:0] op_chunk_d, op_chunk_q;
-  logic op_g_d, op_g_q;
-  logic res_node_q;
   logic [StepW-1:0] step_d, step_q;
   logic [StepW-1:0] step_last_d, step_last_q;
   logic lead_step_d, lead_step_q;
   logic rank_wait_q;
-  logic [3:0] node_level_q;
-  logic [MaxL-1:0][PeWidth-1:0] node_lanes_d, node_lanes_q;
-  logic [7:0] info_next_d, info_next_q;
-  logic [3:0] beta_level_d, beta_level_q;
 
   // Path state per slot
   logic [MaxL-1:0] active_d, active_q;
@@ -147,11 +129,10 @@ module cb_path_ctrl
   logic [MaxL-1:0][MaxL-1:0][MetricEntryW-1:0] flip_d, flip_q;
   logic [MaxL-1:0] toggled_d, toggled_q;
   logic [MaxL-1:0][MetricW-1:0] zero_sum_d, zero_sum_q;
-  logic zero_part_valid_q;
 
   // Children of each slot, by decided bit
-  logic [MaxL-1:0][1:0][PeWidth-1:0] child_beta_d, child_beta_q;
-  logic [MaxL-1:0][1:0][MetricW-1:0] child_delta_d, child_delta_q;
+  logic [MaxL-1:0][1:0][PeWidth-1:0] child_beta;
+  logic [MaxL-1:0][1:0][MetricW-1:0] child_delta;
 
   // Sorter input
   logic sort_go_d, sort_go_q;
@@ -164,14 +145,12 @@ module cb_path_ctrl
   logic [3:0] level;
   logic [5:0] node_size;
   logic [PosW:0] node_size_clip;
-  logic [3:0] op_chunks_log;
   logic op_last_chunk;
   logic op_at_node;
+  logic zero_part_valid;
+  logic next_last;
   logic apply_now;
   logic commit;
-  logic [InfoCountW-1:0] info_count;
-  logic [OffsetW-1:0] offset_next;
-  logic [3:0] first_g_level;
 
   // Result
   logic [SegIdxW-1:0] read_seg_d, read_seg_q;
@@ -182,148 +161,78 @@ module cb_path_ctrl
   logic [MetricW-1:0] metric_d, metric_q;
   logic [CyclesW-1:0] cycles_q;
   logic counting_q;
-  best_t best_active, best_active_q;
-  best_t best_passing, best_passing_q;
+  logic pick_passing;
+  logic [PathIdxW-1:0] pick_slot;
+  logic [MetricW-1:0] pick_metric;
 
-  // Take the smallest metric, ties to the lower slot
-  // Every pair of slots is compared at once, because a tree of compare and select stages
-  // did not fit the clock in front of the final choice.
-  function automatic best_t find_best(input logic [MaxL-1:0] eligible,
-                                      input logic [MaxL-1:0][MetricW-1:0] metric);
-    best_t best;
-    logic [MaxL-1:0] wins;
-    best = '0;
-    for (int unsigned p = 0; p < MaxL; p++) begin
-      wins[p] = eligible[p];
-      for (int unsigned q = 0; q < MaxL; q++) begin
-        if (q < p && eligible[q] && metric[q] <= metric[p]) begin
-          wins[p] = 1'b0;
-        end
-        if (q > p && eligible[q] && metric[q] < metric[p]) begin
-          wins[p] = 1'b0;
-        end
-      end
-    end
-    for (int unsigned p = 0; p < MaxL; p++) begin
-      best.slot   = best.slot | (wins[p] ? PathIdxW'(p) : '0);
-      best.metric = best.metric | (wins[p] ? metric[p] : '0);
-    end
-    best.found = |eligible;
-    if (!best.found) begin
-      best.metric = metric[0];
-    end
-    return best;
-  endfunction
+  // Walk the node schedule and issue the operations
+  cb_path_ctrl_walk u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (state_q == StIdle && start_i),
+      .issue_i          (state_q == StIssue),
+      .commit_i         (commit),
+      .op_valid_i       (op_valid_o),
+      .n_log2_i         (n_log2_i),
+      .num_nodes_i      (num_nodes_i),
+      .node_addr_o      (node_addr_o),
+      .cls_i            (node_i.cls),
+      .level_i          (level),
+      .node_size_o      (node_size),
+      .info_count_o     (commit_count_o),
+      .info_base_o      (commit_base_o),
+      .last_o           (commit_last_o),
+      .next_last_o      (next_last),
+      .op_g_o           (op_g_o),
+      .op_level_o       (op_level_o),
+      .op_depth_o       (op_depth_o),
+      .op_chunk_o       (op_chunk_o),
+      .op_last_chunk_o  (op_last_chunk),
+      .op_at_node_o     (op_at_node),
+      .zero_part_valid_o(zero_part_valid),
+      .node_level_o     (node_level_o),
+      .node_lanes_o     (node_lanes_o),
+      .beta_level_o     (beta_level_o)
+  );
 
-  // SPC flip cost, less the first position's cost when that position is already flipped
-  function automatic logic [MetricW-1:0] flip_delta(input logic [MetricEntryW-1:0] step_cost,
-                                                    input logic [MetricEntryW-1:0] first_cost,
-                                                    input logic toggled);
-    if (toggled) begin
-      return MetricW'(step_cost) - MetricW'(first_cost);
-    end
-    return MetricW'(step_cost) + MetricW'(first_cost);
-  endfunction
-
-  // Decode node fields
   assign level = node_i.level;
-  assign node_size = (level >= 4'(PosW)) ? 6'(PeWidth) : 6'(1 << level);
   assign node_size_clip = (PosW + 1)'(node_size);
-  assign op_chunks_log = (op_level_q > 4'(PosW)) ? op_level_q - 4'(PosW) : 4'd0;
-  assign op_last_chunk = op_chunk_q == 4'((1 << op_chunks_log) - 1);
-  assign op_at_node = op_level_q == level;
-  assign offset_next = offset_q + (OffsetW'(1) << level);
 
-  always_comb begin
-    case (node_i.cls)
-      NODE_RATE1: info_count = InfoCountW'(node_size);
-      NODE_SPC: info_count = InfoCountW'(node_size - 6'd1);
-      NODE_REP, NODE_LEAF: info_count = InfoCountW'(1);
-      default: info_count = '0;
-    endcase
-  end
-
-  // Level of the first g after a node ends at offset_next
-  always_comb begin
-    first_g_level = 4'(LogMaxN);
-    for (int b = LogMaxN - 1; b >= 0; b--) begin
-      if (offset_next[b]) begin
-        first_g_level = 4'(b);
-      end
-    end
-  end
-
-  // Decode the lanes of the node for each path
-  // Every path takes its own registered copy of the lane mask, because a single level register
-  // had to drive all lanes of the order and penalty units through deep buffer trees.
-  always_comb begin
-    for (int unsigned p = 0; p < MaxL; p++) begin
-      for (int unsigned i = 0; i < PeWidth; i++) begin
-        node_lanes_d[p][i] = (i >> level) == 0;
-      end
-    end
-  end
-
-  // Prepare the children of every slot
-  // The partial sums and next flip cost of a child are formed for both bits of every parent
-  // and registered while the sorter runs, so a fork step only selects them by the sorted
-  // parent and bit. In the first step of a node the order unit's outputs stand in for
-  // order_q, flip_q and beta_q. The order and costs load only in the cycle before the list
-  // arrives, and the post-decision checks may still read beta_q of the node before.
-  always_comb begin
-    logic [MaxL-1:0][PosW-1:0] order;
-    logic [MaxL-1:0][MetricEntryW-1:0] flip;
-    logic [PeWidth-1:0] parent_beta;
-    logic [PeWidth-1:0] step_hot;
-    logic [PeWidth-1:0] first_hot;
-    logic [StepW-1:0] next_step;
-
-    next_step = step_q + 1'b1;
-    for (int unsigned p = 0; p < MaxL; p++) begin
-      order = lead_step_q ? ranked_order_i[p] : order_q[p];
-      flip = lead_step_q ? ranked_penalty_i[p] : flip_q[p];
-      parent_beta = lead_step_q ? ranked_beta_i[p] : beta_q[p];
-      step_hot = PeWidth'(1) << order[step_q];
-      first_hot = PeWidth'(1) << order[0];
-
-      case (node_i.cls)
-        NODE_LEAF: begin
-          child_beta_d[p][0] = '0;
-          child_beta_d[p][1] = PeWidth'(1);
-        end
-        NODE_REP: begin
-          child_beta_d[p][0] = '0;
-          child_beta_d[p][1] = PeWidth'((64'(1) << node_size) - 1);
-        end
-        NODE_RATE1: begin
-          child_beta_d[p][0] = parent_beta;
-          child_beta_d[p][1] = parent_beta ^ step_hot;
-        end
-        default: begin
-          child_beta_d[p][0] = parent_beta;
-          child_beta_d[p][1] = parent_beta ^ step_hot ^ first_hot;
-        end
-      endcase
-
-      // Offer the next flip of the node
-      if (node_i.cls == NODE_SPC) begin
-        child_delta_d[p][0] = flip_delta(flip[next_step], flip[0], toggled_q[p]);
-        child_delta_d[p][1] = flip_delta(flip[next_step], flip[0], !toggled_q[p]);
-      end else begin
-        child_delta_d[p][0] = MetricW'(flip[next_step]);
-        child_delta_d[p][1] = MetricW'(flip[next_step]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    child_beta_q  <= child_beta_d;
-    child_delta_q <= child_delta_d;
-  end
+  // Prepare the children of every slot while the sorter runs
+  cb_path_ctrl_child u_child (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cls_i           (node_i.cls),
+      .node_size_i     (node_size),
+      .step_i          (step_q),
+      .lead_step_i     (lead_step_q),
+      .apply_i         (apply_now),
+      .order_i         (order_q),
+      .flip_i          (flip_q),
+      .beta_i          (beta_q),
+      .toggled_i       (toggled_q),
+      .ranked_order_i  (ranked_order_i),
+      .ranked_penalty_i(ranked_penalty_i),
+      .ranked_beta_i   (ranked_beta_i),
+      .child_beta_o    (child_beta),
+      .child_delta_o   (child_delta)
+  );
 
   // Best metrics for early termination and the final choice
-  assign best_active  = find_best(active_q, pm_q);
-  assign best_passing = find_best(active_q & ~fail_i, pm_q);
+  cb_path_ctrl_best u_best (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .select_i       (state_q == StSelect),
+      .active_i       (active_q),
+      .fail_i         (fail_i),
+      .metric_i       (pm_q),
+      .active_found_o (best_active_found_o),
+      .active_metric_o(best_active_metric_o),
+      .passing_found_o(best_passing_found_o),
+      .pick_passing_o (pick_passing),
+      .pick_slot_o    (pick_slot),
+      .pick_metric_o  (pick_metric)
+  );
 
   // Sequence the decode
   always_comb begin
@@ -332,16 +241,9 @@ module cb_path_ctrl
 
     parent = '0;
     state_d = state_q;
-    node_idx_d = node_idx_q;
-    offset_d = offset_q;
-    op_level_d = op_level_q;
-    op_chunk_d = op_chunk_q;
-    op_g_d = op_g_q;
     step_d = step_q;
     step_last_d = step_last_q;
     lead_step_d = lead_step_q;
-    info_next_d = info_next_q;
-    beta_level_d = beta_level_q;
     active_d = active_q;
     pm_d = pm_q;
     beta_d = beta_q;
@@ -375,7 +277,7 @@ module cb_path_ctrl
     end
 
     // Add up rate-0 penalties chunk by chunk
-    if (zero_part_valid_q) begin
+    if (zero_part_valid) begin
       for (int unsigned p = 0; p < MaxL; p++) begin
         for (int unsigned k = 0; k < PenParts; k++) begin
           zero_sum_d[p] = zero_sum_d[p] + MetricW'(part_zero_i[p][k]);
@@ -388,13 +290,6 @@ module cb_path_ctrl
         if (start_i) begin
           ptr_reset_o = 1'b1;
           crc_init_o = 1'b1;
-          node_idx_d = '0;
-          offset_d = '0;
-          op_level_d = n_log2_i - 4'd1;
-          op_chunk_d = '0;
-          op_g_d = 1'b0;
-          info_next_d = '0;
-          beta_level_d = '0;
           active_d = MaxL'(1);
           pm_d = '0;
           beta_d = '0;
@@ -406,13 +301,7 @@ module cb_path_ctrl
 
       StIssue: begin
         op_valid_o = 1'b1;
-        if (!op_last_chunk) begin
-          op_chunk_d = op_chunk_q + 1'b1;
-        end else if (!op_at_node) begin
-          op_level_d = op_level_q - 1'b1;
-          op_chunk_d = '0;
-          op_g_d = 1'b0;
-        end else begin
+        if (op_last_chunk && op_at_node) begin
           state_d = StResult;
         end
       end
@@ -492,7 +381,7 @@ module cb_path_ctrl
       end
 
       StZero: begin
-        if (!post_walk_i && !early_stop_i && !zero_part_valid_q) begin
+        if (!post_walk_i && !early_stop_i && !zero_part_valid) begin
           for (int unsigned p = 0; p < MaxL; p++) begin
             if (active_q[p]) begin
               pm_d[p] = pm_q[p] + zero_sum_q[p];
@@ -509,19 +398,13 @@ module cb_path_ctrl
         end
       end
 
-      // Pick the lowest passing path, or the lowest path when none passes
+      // Take the chosen path
       StSelect: begin
         read_clear_o = 1'b1;
-        read_seg_d   = '0;
-        if (best_passing_q.found) begin
-          winner_d = best_passing_q.slot;
-          metric_d = best_passing_q.metric;
-          status_d = STATUS_OK;
-        end else begin
-          winner_d = best_active_q.slot;
-          metric_d = best_active_q.metric;
-          status_d = STATUS_CRC_FAIL;
-        end
+        read_seg_d = '0;
+        winner_d = pick_slot;
+        metric_d = pick_metric;
+        status_d = pick_passing ? STATUS_OK : STATUS_CRC_FAIL;
         rnti_idx_d = RntiIdxNone;
         state_d = StRead;
       end
@@ -562,7 +445,7 @@ module cb_path_ctrl
         pm_d[s] = sorted_metric_i[s];
         order_d[s] = order_q[parent];
         flip_d[s] = flip_q[parent];
-        beta_d[s] = child_beta_q[parent][sorted_bit_i[s]];
+        beta_d[s] = child_beta[parent][sorted_bit_i[s]];
         toggled_d[s] = toggled_q[parent] ^ (node_i.cls == NODE_SPC && sorted_bit_i[s]);
 
         cand_valid_d[2*s] = sorted_keep_i[s];
@@ -570,7 +453,7 @@ module cb_path_ctrl
         cand_base_d[2*s] = sorted_metric_i[s];
         cand_base_d[2*s+1] = sorted_metric_i[s];
         cand_delta_d[2*s] = '0;
-        cand_delta_d[2*s+1] = child_delta_q[parent][sorted_bit_i[s]];
+        cand_delta_d[2*s+1] = child_delta[parent][sorted_bit_i[s]];
       end
       if (step_q != step_last_q) begin
         step_d = next_step;
@@ -583,15 +466,8 @@ module cb_path_ctrl
 
     // Move on to the next node
     if (commit) begin
-      node_idx_d = node_idx_q + 1'b1;
-      offset_d = offset_next;
-      info_next_d = info_next_q + 8'(info_count);
-      beta_level_d = level;
       zero_sum_d = '0;
-      op_level_d = first_g_level;
-      op_chunk_d = '0;
-      op_g_d = 1'b1;
-      state_d = (node_idx_d == num_nodes_i) ? StDrain : StIssue;
+      state_d = next_last ? StDrain : StIssue;
     end
 
     // Stop early once the post-decision checks say so
@@ -625,7 +501,6 @@ module cb_path_ctrl
     end
   end
 
-  assign node_addr_o = node_idx_d[NodeIdxW-1:0];
   assign read_last = SegIdxW'((k_i - 1'b1) >> LaneLog);
 
   // Hand the committed node to the post-decision checks
@@ -633,13 +508,7 @@ module cb_path_ctrl
   assign commit_cls_o = node_i.cls;
   assign commit_level_o = level;
   assign commit_chk_o = node_i.chk;
-  assign commit_base_o = info_next_q;
-  assign commit_count_o = info_count;
-  assign commit_last_o = node_idx_d == num_nodes_i;
   assign post_clear_o = state_q == StIdle || state_q == StDone;
-  assign best_active_found_o = best_active.found;
-  assign best_active_metric_o = best_active.metric;
-  assign best_passing_found_o = best_passing.found;
   assign read_slot_o = winner_q;
   assign read_seg_o = read_seg_q;
   assign read_seg_next_o = read_seg_d;
@@ -649,22 +518,10 @@ module cb_path_ctrl
     if (!rst_ni) begin
       state_q <= StIdle;
       list_count_q <= CountW'(2);
-      node_idx_q <= '0;
-      offset_q <= '0;
-      op_level_q <= '0;
-      op_depth_q <= '0;
-      op_chunk_q <= '0;
-      op_g_q <= 1'b0;
-      res_node_q <= 1'b0;
-      zero_part_valid_q <= 1'b0;
       step_q <= '0;
       step_last_q <= '0;
       lead_step_q <= 1'b0;
       rank_wait_q <= 1'b0;
-      node_level_q <= '0;
-      node_lanes_q <= {MaxL{PeWidth'(1)}};
-      info_next_q <= '0;
-      beta_level_q <= '0;
       active_q <= '0;
       sort_go_q <= 1'b0;
       take_sums_q <= 1'b0;
@@ -677,22 +534,9 @@ module cb_path_ctrl
       counting_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      node_idx_q <= node_idx_d;
-      offset_q <= offset_d;
-      op_level_q <= op_level_d;
-      // Register the depth beside the level so that the PE table select decodes a register
-      op_depth_q <= DepthW'(n_log2_i - op_level_d);
-      op_chunk_q <= op_chunk_d;
-      op_g_q <= op_g_d;
-      res_node_q <= op_valid_o && op_at_node;
-      zero_part_valid_q <= res_node_q;
       step_q <= step_d;
-      node_level_q <= level;
-      node_lanes_q <= node_lanes_d;
       step_last_q <= step_last_d;
       lead_step_q <= lead_step_d;
-      info_next_q <= info_next_d;
-      beta_level_q <= beta_level_d;
       active_q <= active_d;
       sort_go_q <= sort_go_d;
       take_sums_q <= take_sums_d;
@@ -729,14 +573,6 @@ module cb_path_ctrl
     end
   end
 
-  // Register the best paths for the final choice
-  // The metrics, slots and CRC flags do not change in the last drain cycle, so the choice
-  // can use the values of that cycle and keep the 8-way compare off the result registers.
-  always_ff @(posedge clk_i) begin
-    best_active_q  <= best_active;
-    best_passing_q <= best_passing;
-  end
-
   always_ff @(posedge clk_i) begin
     pm_q <= pm_d;
     beta_q <= beta_d;
@@ -750,13 +586,7 @@ module cb_path_ctrl
   end
 
   // Outputs
-  assign op_g_o = op_g_q;
-  assign op_level_o = op_level_q;
-  assign op_depth_o = op_depth_q;
-  assign op_chunk_o = op_chunk_q;
   assign path_active_o = active_q;
-  assign node_level_o = node_level_q;
-  assign node_lanes_o = node_lanes_q;
   assign rank_spc_o = node_i.cls == NODE_SPC;
   assign sort_size_o = list_count_q;
   assign sort_valid_o = sort_go_q;
@@ -775,7 +605,6 @@ module cb_path_ctrl
       end
     end
   end
-  assign beta_level_o = beta_level_q;
   assign beta_o = beta_q;
   assign status_o = status_q;
   assign rnti_idx_o = rnti_idx_q;
@@ -801,18 +630,10 @@ module cb_path_ctrl
   `CB_ASSERT(ctrl_ranked_in_state, ranked_valid_i |-> state_q inside {StSort, StDone, StIdle})
   `CB_ASSERT(ctrl_walk_within_busy, post_walk_i |-> post_busy_i)
   `CB_ASSERT(ctrl_order_before_fork, apply_now |-> !rank_wait_q && !ranked_valid_i)
-  `CB_ASSERT(ctrl_level_below_root, state_q == StIssue |-> op_level_q < n_log2_i)
-  `CB_ASSERT(ctrl_node_fits, state_q == StIssue |-> level <= op_level_q)
   `CB_ASSERT(ctrl_fast_node_size,
              state_q == StResult && node_i.cls != NODE_RATE0 |-> level <= 4'(PosW))
   `CB_ASSERT(ctrl_list_size, start_i |-> list_size_i != LIST_NONE)
-  `CB_ASSERT(ctrl_op_depth, state_q == StIssue |-> op_depth_q == DepthW'(n_log2_i - op_level_q))
-  `CB_ASSERT(ctrl_node_level_settled, state_q == StResult |-> node_level_q == level)
-  `CB_ASSERT(ctrl_children_settled,
-             apply_now |-> child_beta_q === child_beta_d && child_delta_q === child_delta_d)
-  `CB_ASSERT(
-      ctrl_best_settled,
-      state_q == StSelect |-> best_active_q === best_active && best_passing_q === best_passing)
+  `CB_ASSERT(ctrl_node_level_settled, state_q == StResult |-> node_level_o == level)
   `CB_ASSERT(ctrl_done_pulse, done_o |=> !done_o && !busy_o)
   `CB_ASSERT(ctrl_abort_ends, abort_i && busy_o && state_q != StDone |=> state_q == StDone)
   `CB_ASSERT(ctrl_nodes_present, start_i |-> num_nodes_i != '0)

@@ -18,6 +18,9 @@
 ../../../rtl/core/cb_path_psum.sv
 ../../../rtl/core/cb_path_mem.sv
 ../../../rtl/core/cb_path_post.sv
+../../../rtl/core/cb_path_ctrl_walk.sv
+../../../rtl/core/cb_path_ctrl_child.sv
+../../../rtl/core/cb_path_ctrl_best.sv
 ../../../rtl/core/cb_path_ctrl.sv
 ../../../rtl/core/cb_path.sv
 ../../../rtl/core/cb_dec.sv
