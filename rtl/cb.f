@@ -13,6 +13,9 @@ top/cb_sched_stage.sv
 top/cb_sched_rob.sv
 top/cb_sched_live.sv
 top/cb_sched_claim.sv
+top/cb_sched_deadline.sv
+top/cb_sched_walk.sv
+top/cb_sched_pick.sv
 top/cb_sched.sv
 top/cb_out.sv
 front/cb_rrec.sv

@@ -66,14 +66,8 @@ module cb_sched
   localparam int unsigned CandRamDepth = QueueDepth * MaxCands;
   localparam int unsigned CandRamW = 32;
   localparam int unsigned CandAddrW = $clog2(CandRamDepth);
-  localparam int unsigned CoreIdxW = (NumCores > 1) ? $clog2(NumCores) : 1;
   localparam int unsigned GatherCountW = PairIdxW + 1;
   localparam logic [2:0] FullCount = 3'(QueueDepth);
-  localparam logic [7:0] PbchALen = 8'd32;
-  localparam logic [7:0] MaxALenLevel1 = 8'(LlrsPerUnit - CrcW);
-  localparam int unsigned ExpiryLowW = DeadlineW / 2;
-  localparam int unsigned ExpiryHighW = DeadlineW - ExpiryLowW;
-  localparam logic [DeadlineW-1:0] AheadCycles = DeadlineW'(2);
 
   // Queued job, everything but its candidates
   typedef struct packed {
@@ -105,15 +99,7 @@ module cb_sched
   logic live_tag_hit;
 
   // Deadlines and claims
-  logic [DeadlineW-1:0] now_q;
-  logic [DeadlineW-1:0] now_ahead_q;
-  logic [DeadlineW-1:0] deadline_full;
-  logic [ExpiryLowW:0] expiry_low_sum;
-  logic [ExpiryLowW-1:0] expiry_low_q;
-  logic expiry_carry_q;
-  logic [ExpiryHighW-1:0] ahead_high_q;
-  logic [ExpiryHighW-1:0] deadline_high_q;
-  logic [DeadlineW-1:0] staged_expiry_q;
+  logic [DeadlineW-1:0] now;
   logic [QueueDepth-1:0] queue_valid;
   logic [QueueDepth-1:0] expired_d, expired_q;
   logic [QueueDepth-1:0] claim_open_q;
@@ -151,30 +137,17 @@ module cb_sched
   logic [CandRamW-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   logic fetch;
-  logic [CandIdxW:0] fetch_idx_q;
-  logic inflight_q;
-  logic [CandIdxW-1:0] inflight_idx_q;
-  logic [1:0] buffer_valid_q;
-  cand_entry_t [1:0] buffer_cand_q;
-  logic [1:0][CandIdxW-1:0] buffer_idx_q;
-  logic buffer_push;
-  logic buffer_pop;
-  logic [1:0] buffer_count;
+  logic [CandIdxW-1:0] fetch_idx;
 
   // Pair enumeration
-  logic cand_valid_q;
-  logic [UnitW-1:0] cand_first_unit_q;
-  logic [4:0] cand_level_q;
-  logic [CandIdxW-1:0] cand_idx_q;
-  logic [NumSizes-1:0] mask_left_q;
-  logic [PairIdxW-1:0] pair_num_q;
-  logic [1:0] size_idx;
   logic emit;
-  logic cand_finished;
-  size_entry_t size_entry;
+  logic [PairIdxW-1:0] pair_num;
+  logic [CandIdxW-1:0] cand_idx;
+  logic [1:0] size_idx;
+  logic pair_pbch;
   logic [7:0] a_len;
   logic [2:0] al_log2;
-  logic level_ok;
+  logic [UnitW-1:0] first_unit;
   logic pair_invalid;
 
   // Pair register and dispatch
@@ -188,7 +161,6 @@ module cb_sched
   logic pair_leave;
   logic [NumCores-1:0] core_free;
   logic [NumCores-1:0] core_grant;
-  logic [CoreIdxW-1:0] rr_q;
   logic any_core;
   logic dispatch;
   logic rob_free;
@@ -235,57 +207,17 @@ module cb_sched
       .doorbell_pairs_m1_o(doorbell_pairs_m1_o)
   );
 
-  // Count cycles for the deadlines. The counter is one bit wider than a
-  // deadline, so an expiry compare matches exactly once.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
-
-  // Keep a second counter two cycles ahead for the deadline sum. It leaves now_q
-  // to the expiry compares, whose fan-out grows with the reorder buffer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_ahead_q <= AheadCycles;
-    end else begin
-      now_ahead_q <= now_ahead_q + 1'b1;
-    end
-  end
-
-  // Add the deadline in two halves over the two cycles before the queue write.
-  // This relies on the staged deadline holding still for two cycles before a
-  // doorbell is accepted, which the doorbell check guarantees.
-  assign deadline_full = DeadlineW'(staged_deadline);
-  assign expiry_low_sum = {1'b0, now_ahead_q[ExpiryLowW-1:0]} + {1'b0, deadline_full[ExpiryLowW-1:0]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expiry_carry_q <= 1'b0;
-      expiry_low_q <= '0;
-      ahead_high_q <= '0;
-      deadline_high_q <= '0;
-    end else begin
-      {expiry_carry_q, expiry_low_q} <= expiry_low_sum;
-      ahead_high_q <= now_ahead_q[DeadlineW-1:ExpiryLowW];
-      deadline_high_q <= deadline_full[DeadlineW-1:ExpiryLowW];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staged_expiry_q <= '0;
-    end else begin
-      staged_expiry_q <= {
-        ahead_high_q + deadline_high_q + ExpiryHighW'(expiry_carry_q), expiry_low_q
-      };
-    end
-  end
+  // Count cycles and add the deadline of the staged job
+  cb_sched_deadline u_deadline (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .accept_i  (accept),
+      .deadline_i(staged_deadline),
+      .now_o     (now),
+      .expiry_o  (staged_job.expiry)
+  );
 
   assign staged_job.expires = staged_deadline != '0;
-  assign staged_job.expiry = staged_expiry_q;
 
   // Queue jobs at an accepted doorbell and free the head after its last pair
   assign head_job = jobs_q[head_q];
@@ -321,7 +253,7 @@ module cb_sched
       queue_valid[entry] = QueueIdxW'(QueueIdxW'(entry) - head_q) < QueueIdxW'(count_q)
           || (count_q == FullCount);
       expired_d[entry] = queue_valid[entry] && (expired_q[entry]
-          || (jobs_q[entry].expires && (jobs_q[entry].expiry == now_q))
+          || (jobs_q[entry].expires && (jobs_q[entry].expiry == now))
           || (abort_i && (jobs_q[entry].job_tag == abort_tag_i)));
       queue_fill_tags[entry] = jobs_q[entry].fill_tag;
     end
@@ -403,11 +335,9 @@ module cb_sched
   end
 
   // Share the candidate RAM, staging writes first
-  assign fetch = (bound_q || head_skip) && !job_end && (fetch_idx_q < head_job.cand_count) && !stage_cand_we
-      && ((buffer_count + 2'(inflight_q)) < 2'd2);
   assign ram_req = stage_cand_we || fetch;
   assign ram_we = stage_cand_we;
-  assign ram_addr = stage_cand_we ? {tail_q, stage_cand_idx} : {head_q, CandIdxW'(fetch_idx_q)};
+  assign ram_addr = stage_cand_we ? {tail_q, stage_cand_idx} : {head_q, fetch_idx};
   assign ram_wdata = CandRamW'(stage_cand);
 
   cb_ram_sp #(
@@ -422,127 +352,31 @@ module cb_sched
       .rdata_o(ram_rdata)
   );
 
-  // Hold up to two fetched candidates ahead of the enumeration
-  assign buffer_count = 2'(buffer_valid_q[0]) + 2'(buffer_valid_q[1]);
-  assign buffer_push  = inflight_q;
-  assign buffer_pop   = buffer_valid_q[0] && (!cand_valid_q || cand_finished);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_idx_q <= '0;
-      inflight_q <= 1'b0;
-      inflight_idx_q <= '0;
-      buffer_valid_q <= '0;
-      buffer_cand_q <= '0;
-      buffer_idx_q <= '0;
-    end else if (job_end) begin
-      fetch_idx_q <= '0;
-      inflight_q <= 1'b0;
-      buffer_valid_q <= '0;
-    end else begin
-      inflight_q <= fetch;
-      if (fetch) begin
-        fetch_idx_q <= fetch_idx_q + 1'b1;
-        inflight_idx_q <= CandIdxW'(fetch_idx_q);
-      end
-      unique case ({
-        buffer_push, buffer_pop
-      })
-        2'b10: begin
-          buffer_valid_q[buffer_valid_q[0]] <= 1'b1;
-          buffer_cand_q[buffer_valid_q[0]]  <= cand_entry_t'(ram_rdata);
-          buffer_idx_q[buffer_valid_q[0]]   <= inflight_idx_q;
-        end
-        2'b01: begin
-          buffer_valid_q   <= {1'b0, buffer_valid_q[1]};
-          buffer_cand_q[0] <= buffer_cand_q[1];
-          buffer_idx_q[0]  <= buffer_idx_q[1];
-        end
-        2'b11: begin
-          if (buffer_valid_q[1]) begin
-            buffer_cand_q[0] <= buffer_cand_q[1];
-            buffer_idx_q[0]  <= buffer_idx_q[1];
-            buffer_cand_q[1] <= cand_entry_t'(ram_rdata);
-            buffer_idx_q[1]  <= inflight_idx_q;
-          end else begin
-            buffer_cand_q[0] <= cand_entry_t'(ram_rdata);
-            buffer_idx_q[0]  <= inflight_idx_q;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // Walk the size mask of the current candidate, lowest size first
-  always_comb begin
-    size_idx = 2'd3;
-    for (int size = NumSizes - 1; size >= 0; size--) begin
-      if (mask_left_q[size]) begin
-        size_idx = 2'(size);
-      end
-    end
-  end
-
-  assign emit = cand_valid_q && (mask_left_q != '0) && (!pair_valid_q || pair_leave);
-  assign cand_finished = (mask_left_q == '0)
-      || (emit && ((mask_left_q & ~(NumSizes'(1) << size_idx)) == '0));
-  assign job_end = emit && ((PairIdxW + 1)'(pair_num_q) == head_job.pair_count - 1'b1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cand_valid_q <= 1'b0;
-      cand_first_unit_q <= '0;
-      cand_level_q <= '0;
-      cand_idx_q <= '0;
-      mask_left_q <= '0;
-      pair_num_q <= '0;
-    end else if (job_end) begin
-      cand_valid_q <= 1'b0;
-      mask_left_q  <= '0;
-      pair_num_q   <= '0;
-    end else begin
-      if (emit) begin
-        mask_left_q <= mask_left_q & ~(NumSizes'(1) << size_idx);
-        pair_num_q  <= pair_num_q + 1'b1;
-      end
-      if (buffer_pop) begin
-        cand_valid_q <= 1'b1;
-        cand_first_unit_q <= buffer_cand_q[0].first_unit;
-        cand_level_q <= buffer_cand_q[0].level;
-        cand_idx_q <= buffer_idx_q[0];
-        mask_left_q <= buffer_cand_q[0].size_mask;
-      end else if (cand_valid_q && cand_finished) begin
-        cand_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Check the pair against the rules for invalid pairs
-  assign size_entry = head_job.sizes[size_idx];
-  assign a_len = size_entry.pbch ? PbchALen : ((size_entry.a_len < 8'(MinA)) ? 8'(MinA)
-                                                                              : size_entry.a_len);
-
-  always_comb begin
-    level_ok = 1'b1;
-    al_log2  = 3'd0;
-    unique case (cand_level_q)
-      5'd1: al_log2 = 3'd0;
-      5'd2: al_log2 = 3'd1;
-      5'd4: al_log2 = 3'd2;
-      5'd8: al_log2 = 3'd3;
-      5'd16: al_log2 = 3'd4;
-      default: level_ok = 1'b0;
-    endcase
-  end
-
-  assign pair_invalid = !size_entry.valid
-      || (!size_entry.pbch && ((size_entry.a_len == '0) || (size_entry.a_len > 8'(MaxA))))
-      || !level_ok
-      || ((9'(cand_first_unit_q) + 9'(cand_level_q)) > 9'(bound_units_q))
-      || (size_entry.pbch && (cand_level_q != 5'd8))
-      || (!size_entry.pbch && (cand_level_q == 5'd1) && (a_len > MaxALenLevel1));
+  // Fetch the head job's candidates and walk their sizes
+  cb_sched_walk u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (bound_q || head_skip),
+      .hold_i       (stage_cand_we),
+      .cand_count_i (head_job.cand_count),
+      .pair_count_i (head_job.pair_count),
+      .sizes_i      (head_job.sizes),
+      .bound_units_i(bound_units_q),
+      .rdata_i      (cand_entry_t'(ram_rdata)),
+      .pair_free_i  (!pair_valid_q || pair_leave),
+      .fetch_o      (fetch),
+      .fetch_idx_o  (fetch_idx),
+      .emit_o       (emit),
+      .job_end_o    (job_end),
+      .pair_num_o   (pair_num),
+      .cand_idx_o   (cand_idx),
+      .size_idx_o   (size_idx),
+      .pbch_o       (pair_pbch),
+      .a_len_o      (a_len),
+      .al_log2_o    (al_log2),
+      .first_unit_o (first_unit),
+      .invalid_o    (pair_invalid)
+  );
 
   // Register the pair with its job context
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,14 +401,14 @@ module cb_sched
         pair_expiry_q <= head_job.expiry;
         pair_expired_q <= expired_d[head_q];
         pair_q.job_tag <= head_job.job_tag;
-        pair_q.pair_num <= pair_num_q;
-        pair_q.cand_idx <= cand_idx_q;
+        pair_q.pair_num <= pair_num;
+        pair_q.cand_idx <= cand_idx;
         pair_q.size_idx <= size_idx;
         pair_q.list_size <= head_job.list_size;
-        pair_q.pbch <= size_entry.pbch;
+        pair_q.pbch <= pair_pbch;
         pair_q.a_len <= a_len;
         pair_q.al_log2 <= al_log2;
-        pair_q.first_unit <= cand_first_unit_q;
+        pair_q.first_unit <= first_unit;
         pair_q.slot <= bound_slot_q;
         pair_q.rnti_count <= head_job.rnti_count;
         pair_q.rnti <= head_job.rntis;
@@ -588,44 +422,22 @@ module cb_sched
   // Carry the expiry with the pair, and bypass an expiry or abort of this cycle
   // into its reorder entry
   assign pair_expired_d = pair_valid_q && (pair_expired_q
-      || (pair_expires_q && (pair_expiry_q == now_q))
+      || (pair_expires_q && (pair_expiry_q == now))
       || (abort_i && (pair_q.job_tag == abort_tag_i)));
 
   assign core_free = pair_ready_i & core_online_i;
 
-  // Pick a free online core round-robin, first from the last one served upwards
-  always_comb begin
-    logic [NumCores-1:0] upper;
-    for (int unsigned core = 0; core < NumCores; core++) begin
-      upper[core] = core_free[core] && (CoreIdxW'(core) >= rr_q);
-    end
-    core_grant = '0;
-    any_core   = 1'b0;
-    for (int unsigned core = 0; core < NumCores; core++) begin
-      if (!any_core && upper[core]) begin
-        any_core = 1'b1;
-        core_grant[core] = 1'b1;
-      end
-    end
-    for (int unsigned core = 0; core < NumCores; core++) begin
-      if (!any_core && core_free[core]) begin
-        any_core = 1'b1;
-        core_grant[core] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_q <= '0;
-    end else if (dispatch) begin
-      for (int unsigned core = 0; core < NumCores; core++) begin
-        if (core_grant[core]) begin
-          rr_q <= (core == NumCores - 1) ? '0 : CoreIdxW'(core + 1);
-        end
-      end
-    end
-  end
+  // Pick a free online core
+  cb_sched_pick #(
+      .NumCores(NumCores)
+  ) u_pick (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .free_i    (core_free),
+      .dispatch_i(dispatch),
+      .grant_o   (core_grant),
+      .any_o     (any_core)
+  );
 
   // Dispatch valid pairs, retire invalid and skipped ones straight into the
   // reorder buffer
@@ -661,7 +473,7 @@ module cb_sched
       .alloc_expires_i  (pair_expires_q),
       .alloc_expiry_i   (pair_expiry_q),
       .alloc_expired_i  (pair_expired_d),
-      .now_i            (now_q),
+      .now_i            (now),
       .abort_i          (abort_i),
       .abort_tag_i      (abort_tag_i),
       .kill_mask_o      (kill_mask_o),
@@ -763,10 +575,6 @@ module cb_sched
 
   // Check the queue, the dispatch handshake and the slot counters
   `CB_ASSERT(CountInRange, count_q <= FullCount)
-  `CB_ASSERT(DeadlineSettledAtAccept, accept |-> $stable(staged_deadline)
-                                      && (staged_deadline == $past(staged_deadline, 2)))
-  `CB_ASSERT(ExpiryIsDeadlineAhead,
-             accept && staged_job.expires |-> staged_expiry_q == now_q + deadline_full)
   `CB_ASSERT(NoAcceptWhenFull, accept |-> count_q != FullCount)
   `CB_ASSERT(NoStagingWhenFull, stage_we_i |-> count_q != FullCount)
   `CB_ASSERT(JobEndWhileBound, job_end |-> bound_q || head_skip)
@@ -780,8 +588,6 @@ module cb_sched
   `CB_ASSERT(GatherDoneCounted,
              (gathers_q[0] <= GatherCountW'(MaxPairs)) && (gathers_q[1] <= GatherCountW'(MaxPairs)))
   `CB_ASSERT(ReleaseOnlyBound, release_pulse |-> slot_bound_i[release_slot])
-  `CB_ASSERT(BufferInOrder, buffer_valid_q[1] |-> buffer_valid_q[0])
-  `CB_ASSERT(NoBufferOverrun, buffer_push |-> !(&buffer_valid_q) || buffer_pop)
   `CB_COVER(InvalidPair, pair_leave && pair_invalid_q)
   `CB_COVER(DispatchStallOnRob, pair_valid_q && !rob_free)
   `CB_COVER(TwoSlotsBound, &slot_bound_i)

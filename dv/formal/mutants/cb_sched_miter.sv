@@ -303,8 +303,9 @@ module cb_sched_miter
   // leaves these out, so that it must reach a difference at the outputs.
 `ifndef MITER_OUTPUTS_ONLY
   always_comb begin
-    fv_now_q : assert (gold.now_q == gate.now_q);
-    fv_staged_expiry_q : assert (gold.staged_expiry_q == gate.staged_expiry_q);
+    fv_now_q : assert (gold.u_deadline.now_q == gate.u_deadline.now_q);
+    fv_staged_expiry_q :
+    assert (gold.u_deadline.staged_expiry_q == gate.u_deadline.staged_expiry_q);
     fv_jobs_q : assert (gold.jobs_q == gate.jobs_q);
     fv_head_q : assert (gold.head_q == gate.head_q);
     fv_tail_q : assert (gold.tail_q == gate.tail_q);
@@ -314,25 +315,25 @@ module cb_sched_miter
     fv_bound_q : assert (gold.bound_q == gate.bound_q);
     fv_bound_slot_q : assert (gold.bound_slot_q == gate.bound_slot_q);
     fv_bound_units_q : assert (gold.bound_units_q == gate.bound_units_q);
-    fv_fetch_idx_q : assert (gold.fetch_idx_q == gate.fetch_idx_q);
-    fv_inflight_q : assert (gold.inflight_q == gate.inflight_q);
-    fv_inflight_idx_q : assert (gold.inflight_idx_q == gate.inflight_idx_q);
-    fv_buffer_valid_q : assert (gold.buffer_valid_q == gate.buffer_valid_q);
-    fv_buffer_cand_q : assert (gold.buffer_cand_q == gate.buffer_cand_q);
-    fv_buffer_idx_q : assert (gold.buffer_idx_q == gate.buffer_idx_q);
-    fv_cand_valid_q : assert (gold.cand_valid_q == gate.cand_valid_q);
-    fv_cand_first_unit_q : assert (gold.cand_first_unit_q == gate.cand_first_unit_q);
-    fv_cand_level_q : assert (gold.cand_level_q == gate.cand_level_q);
-    fv_cand_idx_q : assert (gold.cand_idx_q == gate.cand_idx_q);
-    fv_mask_left_q : assert (gold.mask_left_q == gate.mask_left_q);
-    fv_pair_num_q : assert (gold.pair_num_q == gate.pair_num_q);
+    fv_fetch_idx_q : assert (gold.u_walk.fetch_idx_q == gate.u_walk.fetch_idx_q);
+    fv_inflight_q : assert (gold.u_walk.inflight_q == gate.u_walk.inflight_q);
+    fv_inflight_idx_q : assert (gold.u_walk.inflight_idx_q == gate.u_walk.inflight_idx_q);
+    fv_buffer_valid_q : assert (gold.u_walk.buffer_valid_q == gate.u_walk.buffer_valid_q);
+    fv_buffer_cand_q : assert (gold.u_walk.buffer_cand_q == gate.u_walk.buffer_cand_q);
+    fv_buffer_idx_q : assert (gold.u_walk.buffer_idx_q == gate.u_walk.buffer_idx_q);
+    fv_cand_valid_q : assert (gold.u_walk.cand_valid_q == gate.u_walk.cand_valid_q);
+    fv_cand_first_unit_q : assert (gold.u_walk.cand_first_unit_q == gate.u_walk.cand_first_unit_q);
+    fv_cand_level_q : assert (gold.u_walk.cand_level_q == gate.u_walk.cand_level_q);
+    fv_cand_idx_q : assert (gold.u_walk.cand_idx_q == gate.u_walk.cand_idx_q);
+    fv_mask_left_q : assert (gold.u_walk.mask_left_q == gate.u_walk.mask_left_q);
+    fv_pair_num_q : assert (gold.u_walk.pair_num_q == gate.u_walk.pair_num_q);
     fv_pair_valid_q : assert (gold.pair_valid_q == gate.pair_valid_q);
     fv_pair_invalid_q : assert (gold.pair_invalid_q == gate.pair_invalid_q);
     fv_pair_q : assert (gold.pair_q == gate.pair_q);
     fv_pair_bound_q : assert (gold.pair_bound_q == gate.pair_bound_q);
     fv_pair_expires_q : assert (gold.pair_expires_q == gate.pair_expires_q);
     fv_pair_expiry_q : assert (gold.pair_expiry_q == gate.pair_expiry_q);
-    fv_rr_q : assert (gold.rr_q == gate.rr_q);
+    fv_rr_q : assert (gold.u_pick.rr_q == gate.u_pick.rr_q);
     fv_aborted_q : assert (gold.aborted_q == gate.aborted_q);
     fv_tag_live_q : assert (gold.tag_live_q == gate.tag_live_q);
     fv_fill_owed_q : assert (gold.fill_owed_q == gate.fill_owed_q);

@@ -7,5 +7,8 @@
 ../../../rtl/top/cb_sched_rob.sv
 ../../../rtl/top/cb_sched_live.sv
 ../../../rtl/top/cb_sched_claim.sv
+../../../rtl/top/cb_sched_deadline.sv
+../../../rtl/top/cb_sched_walk.sv
+../../../rtl/top/cb_sched_pick.sv
 ../../../rtl/top/cb_sched.sv
 cb_sched_tb.sv
