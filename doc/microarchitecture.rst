@@ -30,7 +30,7 @@ Unit tree
      - two ``cb_ram_sp`` of ``SLOT_UNITS`` x 7 rows of 128 bits, four owed entries in registers
      - 1
    * - ``cb_sched``
-     - ``top/cb_sched.sv``, ``top/cb_sched_stage.sv``, ``top/cb_sched_rob.sv``, ``top/cb_sched_claim.sv``, ``top/cb_sched_live.sv``
+     - ``top/cb_sched.sv``, ``top/cb_sched_stage.sv``, ``top/cb_sched_deadline.sv``, ``top/cb_sched_walk.sv``, ``top/cb_sched_pick.sv``, ``top/cb_sched_rob.sv``, ``top/cb_sched_claim.sv``, ``top/cb_sched_live.sv``
      - staging registers and doorbell check, job queue, fill binding, pair enumeration, dispatch, deadlines and abort, reorder buffer, kill mask, fill claims, tag liveness, slot release
      - ``cb_ram_sp`` of 1,024 x 32 (candidates of four jobs), four queued jobs, ``ROB_ENTRIES`` reorder entries and nine live tags in registers
      - 1
@@ -75,7 +75,7 @@ Unit tree
      - channel indices and table copy in two halves, index memory of 8 x 510 indices, all in registers
      - one per core
    * - ``cb_path``
-     - ``core/cb_path.sv``, ``core/cb_path_ctrl.sv``, ``core/cb_path_sort.sv``, ``core/cb_path_rank.sv``, ``core/cb_path_pen.sv``, ``core/cb_path_crc.sv``, ``core/cb_path_psum.sv``, ``core/cb_path_mem.sv``, ``core/cb_path_post.sv``
+     - ``core/cb_path.sv``, ``core/cb_path_ctrl.sv``, ``core/cb_path_ctrl_walk.sv``, ``core/cb_path_ctrl_child.sv``, ``core/cb_path_ctrl_best.sv``, ``core/cb_path_sort.sv``, ``core/cb_path_rank.sv``, ``core/cb_path_pen.sv``, ``core/cb_path_crc.sv``, ``core/cb_path_psum.sv``, ``core/cb_path_mem.sv``, ``core/cb_path_post.sv``
      - decode sequencer, path metrics, sorter, reliability order, partial sums, CRC and RNTI tracking, decoded bits, early termination, final selection
      - per-path state in registers
      - one per core
@@ -200,6 +200,28 @@ Owed fills
 Scheduler
 ---------
 
+``cb_sched`` holds the job queue, the expired and claim flags of the queue entries, the binding of the head job, the candidate RAM, the pair register and the slot counters. The other parts are sub-modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``cb_sched_stage``
+     - staging registers and the doorbell check
+   * - ``cb_sched_deadline``
+     - the cycle counters and the expiry sum of the staged job
+   * - ``cb_sched_walk``
+     - candidate fetch, the two-entry buffer, the size-mask walk and the checks for invalid pairs
+   * - ``cb_sched_pick``
+     - round-robin choice of a free online core
+   * - ``cb_sched_rob``
+     - reorder buffer and kill mask
+   * - ``cb_sched_claim``
+     - fill claims of expired jobs
+   * - ``cb_sched_live``
+     - job tags that wait for the write response of their last record
+
 The queue keeps the header, size and RNTI words of four jobs in registers and their candidates in the candidate RAM, addressed by queue position and candidate index. Staging writes have priority on the RAM port, and the fetch of the head job's candidates waits for them. The written flag and the pair count of each of the 256 candidates are mirrored in registers. The pair count is the number of sizes in the candidate's size mask, counted when the candidate word is written, and the candidate count is decoded into group and member flags when ``JOB_HDR1`` is written. The doorbell check then adds the pair counts of each group of 16 candidates as a balanced tree in its first cycle, and the 16 group sums the same way in its second.
 
 The reorder buffer has ``ROB_ENTRIES`` entries, allocated in pair order as pairs leave the pair register. Each entry keeps the job context (tag, pair number, candidate, size index, list size, A', last pair of the job) and is completed by the core result addressed by ``rob_idx``. The head entry is offered to ``cb_out`` when it is complete, and the record is assembled from context and result without a register stage. A counter per slot tracks the pairs dispatched from the slot less the gathers finished. A slot is released when the last pair of its job has left the pair register and the counter is zero.
@@ -293,6 +315,20 @@ Index memory and lazy copy
 Sequencer
    ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the two half-lane penalty sums of ``cb_path_pen``, added beside the base metric, and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. It counts the magnitudes and takes the parity over each of the six spans of 1 to 32 positions and picks the node's span last, so the lane mask is not in front of the counts. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
 
+   ``cb_path_ctrl`` holds the state machine, the path state of every slot (active flags, metrics, partial sums, order, flip costs and rate-0 sums), the sorter inputs and the result registers. Three sub-modules hold the rest.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - module
+        - contents
+      * - ``cb_path_ctrl_walk``
+        - node index, leaf offset and info position of the walk, the operation's level, chunk and depth, the lane masks and the registered node level
+      * - ``cb_path_ctrl_child``
+        - the partial sums and flip costs of the children of every slot
+      * - ``cb_path_ctrl_best``
+        - the best active and best passing path, and their registers for the final choice
+
    While the sorter runs, the sequencer registers for every path the partial sums and the next flip cost that a child would take with either bit (``child_beta_q`` and ``child_delta_q``). A fork step then only selects them by the sorted parent and bit. In the first step of a node they are formed from the outputs of the order unit, because ``order_q`` and ``flip_q`` are loaded only one cycle before the sorted list arrives. An assertion checks at every fork step that the registered values still match their inputs.
 
    The penalty and order units read one metric table, a register in ``cb_path`` that is loaded with the table of the node's depth n - λ one cycle after the node is read from the plan, with the 3-bit clamp folded in. This is the same timing as the lane masks, so the table is in place when the node's first indices arrive, and it cannot change before the node commits. The three thresholds of the pair's code class are registered the same way, from the class of the active plan half, and change only at a swap.
@@ -309,7 +345,7 @@ Post-decision checks
    After a node commits, ``cb_path_post`` converts each path's decisions to leaf bits and hands the node's info bits to the CRC and the decoded-bit memory in windows of 8 a cycle, reading the info map at the window base. Two stages behind the last window it samples the best metrics and checks for an early stop (every path failed, or the best metric above the checkpoint threshold of the pair's code class). The walk and the check overlap the operations of the next node. The sequencer waits only for the walk before its next fork or commit, and an early stop ends the decode whatever was forked since. The checks are skipped after the last node.
 
 Rank and result
-   After the last node the sequencer picks the best passing path, or the best path when none passes, with a tree of comparisons that gives ties to the lower slot. It then reads the winner's decoded bits one segment of 8 a cycle into the payload register and names the lowest RNTI left in its mask. The readout marks its valid lanes against a copy of K that ``cb_path_post`` takes while the path unit is idle. These lane flags are kept apart from those of the window walk, which only the CRC and the decoded-bit writes use. The cycle count runs from the first operation to the result.
+   After the last node the sequencer picks the best passing path, or the best path when none passes. ``cb_path_ctrl_best`` compares every pair of slots at once and gives ties to the lower slot. It then reads the winner's decoded bits one segment of 8 a cycle into the payload register and names the lowest RNTI left in its mask. The readout marks its valid lanes against a copy of K that ``cb_path_post`` takes while the path unit is idle. These lane flags are kept apart from those of the window walk, which only the CRC and the decoded-bit writes use. The cycle count runs from the first operation to the result.
 
 Reset and clock
 ---------------
