@@ -121,3 +121,57 @@ pnr-equivalence:
 	  echo "pnr: $(PNR_UNIT) equivalence FAILED (exit $$rc)" >&2; \
 	  exit 1; \
 	fi
+
+# Equivalence of a unit's synthesized netlist with the RTL of another file list, for a
+# change that must keep every cycle: make eq-rtl EQ_UNIT=cb_sched EQ_GOLDEN_LIST=old/rtl/cb.f
+EQ_UNIT ?=
+EQ_BUILD ?= default
+EQ_GOLDEN_LIST ?= $(RTL_LIST)
+eq_rtl_dir = $(abspath $(BUILD_DIR))/eq/$(EQ_UNIT)_$(EQ_BUILD)
+eq_rtl_netlist = $(abspath $(BUILD_DIR))/synth/$(EQ_UNIT)_$(EQ_BUILD)/$(EQ_UNIT).v
+
+.PHONY: eq-rtl
+
+eq-rtl: tools-check
+	@test -n "$(EQ_UNIT)" || { echo "error: set EQ_UNIT" >&2; exit 1; }
+	@test -f "$(EQ_GOLDEN_LIST)" || { echo "error: no file list $(EQ_GOLDEN_LIST)" >&2; exit 1; }
+	@rm -rf $(eq_rtl_dir)
+	@mkdir -p $(eq_rtl_dir)/in
+	@echo "eq-rtl: $(EQ_UNIT) ($(EQ_BUILD)) synthesis of $(RTL_LIST)"
+	@SYN_STAGES=$(eq_rtl_dir)/stages $(MAKE) --no-print-directory synth \
+	  TOP=$(EQ_UNIT) SYNTH_BUILD=$(EQ_BUILD) SYN_THREADS=$(PNR_CORES) > $(eq_rtl_dir)/synth.log 2>&1 \
+	  || { tail -20 $(eq_rtl_dir)/synth.log >&2; echo "eq-rtl: $(EQ_UNIT) synthesis FAILED" >&2; exit 1; }
+	@cp $(eq_rtl_netlist) $(eq_rtl_dir)/in/net.v
+	@echo "eq-rtl: $(EQ_UNIT) reference from $(EQ_GOLDEN_LIST)"
+	@$(SYN) ref --top $(EQ_UNIT) $(addprefix -G ,$(PARAMS_$(EQ_BUILD))) \
+	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+	  --findings $(eq_rtl_dir)/in/findings.txt -o $(eq_rtl_dir)/in/ref.v -F $(EQ_GOLDEN_LIST) \
+	  > $(eq_rtl_dir)/ref.log 2>&1 \
+	  || { tail -20 $(eq_rtl_dir)/ref.log >&2; echo "eq-rtl: $(EQ_UNIT) reference FAILED" >&2; exit 1; }
+	@if grep -Eq '$(EQ_X_FINDINGS)' $(eq_rtl_dir)/in/findings.txt; then x_rule=dont_care; else x_rule=free; fi; \
+	{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(EQ_UNIT)'"; \
+	  echo "verilog_design2_top: '$(EQ_UNIT)'"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$x_rule"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['$(CLOCK_PORT)']"; \
+	  echo "hints: ['stages']"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eq.log'"; \
+	} > $(eq_rtl_dir)/job.yaml; \
+	echo "eq-rtl: $(EQ_UNIT) job file $(eq_rtl_dir)/job.yaml (golden_x: $$x_rule)"
+	@cd $(eq_rtl_dir) && rc=0 && $(EQ) --config job.yaml > run.log 2>&1 || rc=$$?; \
+	grep -h "Verdict" run.log || tail -5 run.log; \
+	if [ $$rc -eq 0 ]; then \
+	  echo "eq-rtl: $(EQ_UNIT) ($(EQ_BUILD)) netlist of $(RTL_LIST) equivalent to $(EQ_GOLDEN_LIST)"; \
+	else \
+	  echo "eq-rtl: $(EQ_UNIT) ($(EQ_BUILD)) equivalence FAILED (exit $$rc)" >&2; \
+	  exit 1; \
+	fi
