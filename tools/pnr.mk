@@ -127,6 +127,7 @@ pnr-equivalence:
 EQ_UNIT ?=
 EQ_BUILD ?= default
 EQ_GOLDEN_LIST ?= $(RTL_LIST)
+EQ_RTL_RESET ?=
 eq_rtl_dir = $(abspath $(BUILD_DIR))/eq/$(EQ_UNIT)_$(EQ_BUILD)
 eq_rtl_netlist = $(abspath $(BUILD_DIR))/synth/$(EQ_UNIT)_$(EQ_BUILD)/$(EQ_UNIT).v
 
@@ -160,6 +161,7 @@ eq-rtl: tools-check
 	  echo "golden_x: $$x_rule"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['$(CLOCK_PORT)']"; \
+	  if [ -n "$(EQ_RTL_RESET)" ]; then echo "reset: {$(RESET_PORT): 0}"; echo "reset_cycles: 1"; fi; \
 	  echo "hints: ['stages']"; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
 	  echo "threads: $(PNR_CORES)"; \
