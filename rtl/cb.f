@@ -13,6 +13,9 @@ top/cb_sched_stage.sv
 top/cb_sched_rob.sv
 top/cb_sched_live.sv
 top/cb_sched_claim.sv
+top/cb_sched_deadline.sv
+top/cb_sched_walk.sv
+top/cb_sched_pick.sv
 top/cb_sched.sv
 top/cb_out.sv
 front/cb_rrec.sv
@@ -33,6 +36,9 @@ core/cb_path_post.sv
 core/cb_path_psum.sv
 core/cb_path_rank.sv
 core/cb_path_sort.sv
+core/cb_path_ctrl_walk.sv
+core/cb_path_ctrl_child.sv
+core/cb_path_ctrl_best.sv
 core/cb_path_ctrl.sv
 core/cb_path.sv
 core/cb_core.sv
