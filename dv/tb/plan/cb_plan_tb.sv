@@ -27,6 +27,27 @@ module cb_plan_tb;
     int unsigned col[MaxK];
   } plan_t;
 
+  // Same fields as the limit table of cb_plan_frozen
+  typedef struct packed {
+    logic [LogMaxN:0]   code_size;
+    logic [EW+1:0]      coded_size;
+    logic [3:0]         block_shift;
+    logic [LogMaxN-1:0] offset_mask;
+    logic [EW+1:0]      punctured;
+    logic [EW+1:0]      low_limit;
+  } limits_t;
+
+  typedef struct {
+    int n_log2;
+    int al_log2;
+    int code_size;
+    int coded_size;
+    int block_shift;
+    int offset_mask;
+    int punctured;
+    int low_limit;
+  } limit_ref_t;
+
   logic clk;
   logic rst_n;
   logic prep_valid;
@@ -36,6 +57,7 @@ module cb_plan_tb;
   logic [2:0] prep_al_log2;
   logic idle_ready;
   logic swap;
+  logic drop;
   logic [3:0] n_log2;
   rm_mode_e rm_mode;
   logic [KW-1:0] k;
@@ -55,6 +77,7 @@ module cb_plan_tb;
   int unsigned fresh_builds;
   int unsigned reused;
   int unsigned worst_cycles;
+  int unsigned dropped;
   int unsigned cycle;
 
   cb_plan u_dut (
@@ -67,7 +90,7 @@ module cb_plan_tb;
       .prep_al_log2_i(prep_al_log2),
       .idle_ready_o  (idle_ready),
       .swap_i        (swap),
-      .drop_i        (1'b0),
+      .drop_i        (drop),
       .n_log2_o      (n_log2),
       .rm_mode_o     (rm_mode),
       .k_o           (k),
@@ -324,8 +347,131 @@ module cb_plan_tb;
     check_active(second);
   endtask
 
+  // Build a plan and drop it, as a core does for a killed pair, then ask for it again
+  task automatic drop_and_reuse(input int index, input int current);
+    int unsigned cycles;
+    fork
+      prepare(index, cycles);
+      check_active(current);
+    join
+    if (cycles <= ReuseCycles) error($sformatf("%s: ready without a build before the drop", name(index)));
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    drop <= 1'b1;
+    @(posedge clk);
+    drop <= 1'b0;
+    @(posedge clk);
+    if (idle_ready) error($sformatf("%s: idle plan still ready after the drop", name(index)));
+    if (!prep_ready) error($sformatf("%s: plan not free after the drop", name(index)));
+    dropped++;
+
+    // The active plan must be untouched, and the dropped one is still held
+    check_active(current);
+    fork
+      prepare(index, cycles);
+      check_active(current);
+    join
+    if (cycles > ReuseCycles)
+      error($sformatf("%s: dropped plan not reused, ready after %0d cycles", name(index), cycles));
+    swap_in(index);
+    check_active(index);
+  endtask
+
+  // Read the reference of the tables built at elaboration
+  task automatic load_rom(input string path, output int subblock[32], output limit_ref_t limits[$],
+                          output info_t pattern[MaxK]);
+    int fd;
+    int count;
+    string line;
+    string label;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fgets(line, fd));
+    if ($fscanf(fd, "%s %d\n", label, count) != 2 || label != "subblock" || count != 32)
+      $fatal(1, "no sub-block section in %s", path);
+    for (int block = 0; block < 32; block++)
+      if ($fscanf(fd, "%d\n", subblock[block]) != 1) $fatal(1, "short sub-block section");
+    if ($fscanf(fd, "%s %d\n", label, count) != 2 || label != "limits")
+      $fatal(1, "no limit section in %s", path);
+    for (int row = 0; row < count; row++) begin
+      limit_ref_t entry;
+      if ($fscanf(fd, "%d %d %d %d %d %d %d %d\n", entry.n_log2, entry.al_log2, entry.code_size,
+                  entry.coded_size, entry.block_shift, entry.offset_mask, entry.punctured,
+                  entry.low_limit) != 8)
+        $fatal(1, "bad limit row %0d", row);
+      limits.push_back(entry);
+    end
+    if ($fscanf(fd, "%s %d\n", label, count) != 2 || label != "pattern" || count != MaxK)
+      $fatal(1, "no pattern section in %s", path);
+    for (int entry = 0; entry < MaxK; entry++) begin
+      int unsigned pos;
+      int unsigned is_crc;
+      int unsigned col;
+      if ($fscanf(fd, "%d %d %h\n", pos, is_crc, col) != 3) $fatal(1, "bad pattern entry %0d", entry);
+      pattern[entry] = '{is_crc: 1'(is_crc), pos: 8'(pos), col: CrcW'(col)};
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void compare_limits(input string where, input limits_t got,
+                                         input limit_ref_t want);
+    string code;
+    code = $sformatf("%s of N = %0d, E = %0d", where, want.code_size, want.coded_size);
+    if (got.code_size != (LogMaxN + 1)'(want.code_size) || got.coded_size != (EW + 2)'(want.coded_size)
+        || got.block_shift != 4'(want.block_shift) || got.offset_mask != LogMaxN'(want.offset_mask))
+      error($sformatf("%s: N %0d E %0d shift %0d mask %0d, expected %0d %0d %0d %0d", code,
+                      got.code_size, got.coded_size, got.block_shift, got.offset_mask,
+                      want.code_size, want.coded_size, want.block_shift, want.offset_mask));
+
+    // Puncturing limits only matter where E < N
+    if (want.punctured >= 0 && (got.punctured != (EW + 2)'(want.punctured)
+                                || got.low_limit != (EW + 2)'(want.low_limit)))
+      error($sformatf("%s: punctured %0d low limit %0d, expected %0d %0d", code, got.punctured,
+                      got.low_limit, want.punctured, want.low_limit));
+  endfunction
+
+  // Call the elaboration-time table functions and compare them with the reference
+  task automatic check_rom(input string path);
+    int subblock[32];
+    limit_ref_t limits[$];
+    info_t pattern[MaxK];
+    logic [31:0][4:0] inverse;
+    limits_t [127:0] limit_rows;
+    info_t [63:0][3:0] beats;
+    int unsigned errors_before;
+    errors_before = errors;
+    load_rom(path, subblock, limits, pattern);
+
+    inverse = u_dut.u_frozen.subblock_inverse();
+    for (int block = 0; block < 32; block++)
+      if (inverse[block] != 5'(subblock[block]))
+        error($sformatf("sub-block inverse %0d is %0d, expected %0d", block, inverse[block],
+                        subblock[block]));
+
+    limit_rows = u_dut.u_frozen.limit_table();
+    foreach (limits[row]) begin
+      limits_t single;
+      single = u_dut.u_frozen.code_limits(4'(limits[row].n_log2), 3'(limits[row].al_log2));
+      compare_limits("limits", single, limits[row]);
+      compare_limits("limit table", limit_rows[{4'(limits[row].n_log2), 3'(limits[row].al_log2)}],
+                     limits[row]);
+    end
+
+    beats = u_dut.u_info.pattern_beats();
+    for (int entry = 0; entry < MaxK; entry++) begin
+      info_t got;
+      got = beats[entry/4][entry%4];
+      if (got != pattern[entry])
+        error($sformatf("pattern entry %0d is crc %0d pos %0d col %06x, expected %0d %0d %06x",
+                        entry, got.is_crc, got.pos, got.col, pattern[entry].is_crc,
+                        pattern[entry].pos, pattern[entry].col));
+    end
+    $display("cb_plan_tb: elaboration tables checked (32 sub-blocks, %0d limit rows, %0d pattern entries), %0d errors",
+             limits.size(), MaxK, errors - errors_before);
+  endtask
+
   initial begin
     string path;
+    string rom_path;
     int order[$];
     int current;
 
@@ -344,11 +490,15 @@ module cb_plan_tb;
     prep_pbch = 1'b0;
     prep_al_log2 = '0;
     swap = 1'b0;
+    drop = 1'b0;
+    dropped = 0;
     node_addr = '0;
 
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors=FILE given");
     load_plans(path);
     $display("cb_plan_tb: %0d reference plans from %s", plans.size(), path);
+    if (!$value$plusargs("rom=%s", rom_path)) $fatal(1, "no +rom=FILE given");
+    check_rom(rom_path);
 
     // Every code class must be among the plans
     for (int unsigned class_index = 0; class_index < NumCodeClasses; class_index++) begin
@@ -381,13 +531,25 @@ module cb_plan_tb;
     end
     check_active(current);
 
+    // Drop codes that neither half holds, PBCH among them
+    $display("cb_plan_tb: dropped plans");
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      int index;
+      index = (attempt == 0) ? plans.size() - 1 : $urandom_range(0, plans.size() - 1);
+      while (same_code(index, recent[0]) || same_code(index, recent[1]))
+        index = (index + 1) % plans.size();
+      drop_and_reuse(index, current);
+      current = index;
+    end
+    if (dropped == 0) error("no plan was dropped");
+
     $display("cb_plan_tb: reset during a build");
     reset_during_build(order[0], order[1]);
     reset_during_build(order[2], order[2]);
 
     $display(
-        "cb_plan_tb: %0d plans checked, %0d fresh builds, %0d reused, longest build %0d cycles",
-        checked, fresh_builds, reused, worst_cycles);
+        "cb_plan_tb: %0d plans checked, %0d fresh builds, %0d reused, %0d dropped, longest build %0d cycles",
+        checked, fresh_builds, reused, dropped, worst_cycles);
     if (errors != 0) $fatal(1, "cb_plan_tb: %0d errors", errors);
     $display("cb_plan_tb: checks done with 0 errors; design assertions report on their own");
     $finish;

@@ -20,6 +20,9 @@ DCI_PADDED_SIZES = range(12, 141)
 PBCH_PAYLOAD_SIZE = 32
 PBCH_AGGREGATION_LOG2 = 3
 FAST_NODE_MAX = 32
+MAX_K = 164
+MAX_A = 140
+CODE_LOG2 = range(5, 10)
 NUM_CHECKPOINTS = 3
 
 # Encodings of node_class_e and rm_mode_e
@@ -207,6 +210,46 @@ def sweep():
     return codes
 
 
+def write_rom(path):
+    """Reference of the tables that the plan builds at elaboration"""
+    out_path = Path(path)
+    out_path.parent.mkdir(parents=True, exist_ok=True)
+    subblock = [int(v) for v in subblock_interleaving(np.arange(32))]
+    pattern = [int(v) for v in polar_precode_interleave(MAX_K)]
+    with out_path.open("w") as out:
+        out.write("# Written by dv/tb/plan/plan_ref.py --rom, do not edit\n")
+
+        # Block that each sub-block position is sent from
+        out.write("subblock 32\n")
+        for block in range(32):
+            out.write(f"{subblock.index(block)}\n")
+
+        # Code lengths and pre-freezing limits, the last two only where E < N
+        out.write(f"limits {len(CODE_LOG2) * len(AGGREGATION_LOG2)}\n")
+        for n in CODE_LOG2:
+            for al_log2 in AGGREGATION_LOG2:
+                N = 1 << n
+                E = LLRS_PER_CCE << al_log2
+                punctured = low = -1
+                if E < N:
+                    punctured = N - E
+                    if 4 * E >= 3 * N:
+                        low = math.ceil(Fraction(3 * N, 4) - Fraction(E, 2))
+                    else:
+                        low = math.ceil(Fraction(9 * N, 16) - Fraction(E, 4))
+                out.write(f"{n} {al_log2} {N} {E} {n - 5} {N // 32 - 1} {punctured} {low}\n")
+
+        # Interleaving pattern in stream order, from its last entry down
+        out.write(f"pattern {MAX_K}\n")
+        for index in range(MAX_K):
+            entry = pattern[MAX_K - 1 - index]
+            if entry < MAX_A:
+                out.write(f"{entry} 0 {crc_column(MAX_A - 1 - entry):06x}\n")
+            else:
+                out.write(f"{entry} 1 {1 << (CRC_LENGTH - 1 - (entry - MAX_A)):06x}\n")
+    print(f"plan_ref: wrote {out_path}")
+
+
 def write_plan(out, p):
     out.write(
         f"{p['a_len']} {p['pbch']} {p['al_log2']} {p['n_log2']} {p['rm_mode']} "
@@ -220,10 +263,17 @@ def write_plan(out, p):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("-o", "--output", required=True, help="vector file for the testbench")
+    parser.add_argument("-o", "--output", help="vector file for the testbench")
+    parser.add_argument("--rom", help="reference file of the tables built at elaboration")
     parser.add_argument("--cross-check", action="store_true",
                         help="compare every frozen set with the frame generator")
     args = parser.parse_args()
+    if not args.output and not args.rom:
+        parser.error("give --output, --rom or both")
+    if args.rom:
+        write_rom(args.rom)
+    if not args.output:
+        return
 
     codes = sweep()
     print(f"plan_ref: {len(codes)} codes")
