@@ -1250,6 +1250,7 @@ module cb_top_tb #(
   `include "cb_top_tb_abort.svh"
   `include "cb_top_tb_codes.svh"
   `include "cb_top_tb_sched.svh"
+  `include "cb_top_tb_tbl.svh"
 
   // Test runner
   initial begin
@@ -1284,6 +1285,7 @@ module cb_top_tb #(
 
     foreach (names[t]) begin
       int unsigned previous;
+      bit found;
       test_name = names[t];
       previous = failures();
       default_knobs();
@@ -1298,7 +1300,8 @@ module cb_top_tb #(
       last_set = -1;
       arm_watchdog(watchdog);
       $display("[%0d] %s: start", cycle, test_name);
-      run_test(test_name);
+      run_tbl_test(test_name, found);
+      if (!found) run_test(test_name);
       watchdog_limit = 0;
       $display("[%0d] %s: %0d records (ok %0d, crc-fail %0d, early-term %0d, invalid %0d, no-table %0d, aborted %0d, skipped %0d), decode cycles max %0d",
                cycle, test_name, records_checked, status_count[0], status_count[1],
