@@ -2,11 +2,9 @@
 
   import "DPI-C" function void tb_mem_write(input longint addr, input bit [127:0] data);
 
-  localparam int TblStatusBusy = 0;
   localparam int TblStatusReadError = 2;
   localparam int TblStatusCrcError = 3;
   localparam int TblStatusNoBank = 4;
-  localparam int TblNumBanks = 20;
   localparam logic [31:0] CrcPolynomial = 32'hEDB8_8320;
   localparam int unsigned RomLogMaxN = cb_pkg::LogMaxN;
   localparam int unsigned RomEW = cb_pkg::EW;
