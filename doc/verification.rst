@@ -58,7 +58,7 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - register values from the register map, a scheduler model that answers doorbells by the refusal order of the interface specification, every ``CORE_STATUS`` state, ``OWED_CLEAR`` and ``ABORT`` pulses counted against the writes, the reserved ``JOB_DEADLINE`` bit, every doorbell result, staging writes lost to a full queue followed by a doorbell that must be refused with result 6, and a reset while a doorbell waits.
    * - ``dv/tb/plan/cb_plan_tb.sv``
      - ``cb_plan``
-     - reference plans of every valid code from ``plan_ref.py``, which is checked against the frame generator first, offered in random order with repeats that hit the held halves, reset during a build. The code class of every plan is compared, and every class must occur.
+     - reference plans of every valid code from ``plan_ref.py``, which is checked against the frame generator first, offered in random order with repeats that hit the held halves, reset during a build. The code class of every plan is compared, and every class must occur. Eight plans, PBCH among them, are built and then dropped as for a killed pair. The active plan must stay intact, and the dropped plan must be reused at its next request. The tables that ``cb_plan_frozen`` and ``cb_plan_info`` build at elaboration (sub-block inverse, code lengths and puncturing limits, interleaving pattern with CRC columns) are called through hierarchical references and compared with ``dv/tests/cases/plan/rom_tables.txt``, which ``plan_ref.py --rom`` writes (``make plan-rom``) and ``test-cb-plan`` checks against a fresh copy.
    * - ``dv/tb/front/cb_front_tb.sv``
      - ``cb_rrec`` and ``cb_quant``
      - rate recovery, sub-block deinterleaving, set choice and quantizer written in the testbench, random gather and table latencies and grants, boundaries placed on candidate magnitudes, bank reloads that change the load serial
@@ -109,6 +109,10 @@ Top-level testbench
      - random jobs, fills, ring sizes and thresholds with backpressure everywhere
    * - ``throughput``, ``throughput16``
      - 64 full decodes a core (N = 512, K = 164, L = 8) at level 4 or 16, checked against 110,000 cycles from the doorbell to the last write response and against 1,500 decoder cycles
+   * - ``tbl_beats``, ``tbl_banks``
+     - image loads with a read error on one beat (beats 0, 1, 15, 16, 31, 47, 62 and 63) and with a CRC-32 mismatch in the first byte, the last byte and the stored CRC, each of which must leave the staged images alone and return its bank, and an image with bytes 1012 to 1023 set, which must load. A commit with nothing staged, even sets mapped and odd sets staged under set choice, every bank in use, a staged image replaced by a second load, and a commit while a single decode runs. The replaced bank must stay in use while that decode runs and be free again once it has finished
+   * - ``rom_tables``
+     - the CRC functions of ``cb_tbl`` and the plan tables of core 0, built at elaboration, called through hierarchical references. The CRC is compared with a byte-wise CRC-32 in the testbench, which must itself reproduce the CRC stored in two generated images, and the plan tables with ``dv/tests/cases/plan/rom_tables.txt``. The test cannot run on a netlist.
    * - ``stop_fill``, ``ring_space``
      - ``STATUS.IDLE`` held at 0 under ``CTRL.STOP`` until a paused fill's tlast is taken, and a ring of 16 with ``RING_THRESH`` 12 that completes a 17-pair job only if a burst is shortened to the free entries
    * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
@@ -145,11 +149,11 @@ The tests run in the following sets.
      - in ``make ci``
    * - ``top-test``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 23 and 17 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 24 and 19 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
      - yes
    * - ``top-large-test``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``rom_tables``, ``tbl_beats``, ``tbl_banks``
      - yes
    * - ``top-abort-test``
      - small
@@ -179,7 +183,11 @@ The simulator counts no line coverage, so the top-level testbench is also built 
 
 ``make coverage`` builds the small and the large testbench with line and user coverage, runs each CI test of each build in a run of its own, and merges the data. It writes the annotated sources, an lcov file and ``report.txt`` into ``build/toptb/coverage`` and prints the line and branch coverage of each unit. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted, and there are no other exclusions. A test that fails in a coverage run fails the target after the report. The target took 39 minutes on a shared 8-core machine, with 40 small-build and 20 large-build runs, and is not part of ``make ci``.
 
-Most uncovered lines are in constant functions that build ROM tables at elaboration (``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``), in unreachable ``default`` arms of state machines, or in the failure arms of internal consistency checks.
+Verilator counts the lines of constant functions that build tables at elaboration, which no port can reach. ``rom_tables`` and the plan unit testbench call those of ``cb_tbl``, ``cb_plan_frozen`` and ``cb_plan_info`` at run time and check what they return, so those are covered. The constant functions of ``cb_rrec`` are not called. The other uncovered lines are unreachable ``default`` arms of state machines and the failure arms of internal consistency checks.
+
+``make plan-coverage`` builds the plan unit testbench under Verilator with the same coverage options, runs it once and writes the annotated sources and ``report.txt`` into ``build/plan/coverage``. It is not part of ``make ci``.
+
+On commit d3872e7, ``make coverage`` gave ``cb_tbl`` 86.3% of its lines and 95.9% of its branches, and ``cb_plan`` 87.2% and 95.1%. The new tests were then run alone under the same coverage build of both builds, and their data merged with that run. The merged data give ``cb_tbl`` 99.1% and 98.6%, ``cb_plan`` 99.7% and 99.0%, and all units together 98.2% of lines and 97.7% of branches. The points left in the two units are the ``default`` arms of their state machines. ``tbl_beats`` and ``tbl_banks`` reach no line that the other tests missed, so the gain comes from ``rom_tables``. ``make plan-coverage`` gives ``cb_plan`` 99.7% of lines and 99.0% of branches, against 86.9% and 94.1% for the unit testbench without the dropped plans and the table checks, and only the same ``default`` arm is left. The full ``make coverage`` has not been run again with the new tests.
 
 Formal proofs
 -------------
