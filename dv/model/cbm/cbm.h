@@ -67,6 +67,12 @@ int cbm_rate_recover(const int8_t *llr, int a_len, int pbch, int al, int16_t *va
 /* Quantizer of one table image, index = sign << 3 | magnitude */
 int cbm_quantize(const uint8_t *image, int value);
 
+/*
+ * Stop bit S[l][b] of one image for a pair, l from the level (5 for PBCH) and b from K.
+ * Returns 1 or 0, or -1 when the pair is invalid.
+ */
+int cbm_stop_bit(const uint8_t *image, int a_len, int pbch, int al);
+
 /* Set choice from the E received LLRs and the 15 snapshot boundaries */
 int cbm_choose_set(const int8_t *llr, int e, const uint16_t *boundary, int force,
                    int forced_set);
@@ -82,7 +88,8 @@ int cbm_decode_pair(const int8_t *llr, int a_len, int pbch, int al, int list_siz
 /*
  * Decode one pair against a table snapshot. images holds the 16 sets' images back
  * to back, set_valid has bit s set when set s is loaded. The chosen set goes to
- * result->set, and an unloaded set gives status no-table.
+ * result->set, and an unloaded set gives status no-table. A set chosen from the
+ * LLRs whose image has the pair's stop bit gives early-terminated with leaves 0.
  */
 int cbm_decode_snapshot(const int8_t *llr, int a_len, int pbch, int al, int list_size,
                         int rnti_count, const uint16_t *rnti, const uint8_t *images,

@@ -93,6 +93,7 @@ def library():
         _library.cbm_rate_recover.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 3 + [ctypes.c_void_p]
         _library.cbm_quantize.argtypes = [ctypes.c_char_p, ctypes.c_int]
         _library.cbm_image_check.argtypes = [ctypes.c_char_p]
+        _library.cbm_stop_bit.argtypes = [ctypes.c_char_p] + [ctypes.c_int] * 3
         _library.cbm_choose_set.argtypes = [ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p,
                                             ctypes.c_int, ctypes.c_int]
         _library.cbm_decode_pair.argtypes = ([ctypes.c_void_p] + [ctypes.c_int] * 5
@@ -158,6 +159,12 @@ def quantize(image, value):
 
 def image_check(image):
     return bool(library().cbm_image_check(bytes(image)))
+
+
+def stop_bit(image, a, al, pbch=False):
+    """Stop bit of the pair in one image, None when the pair is invalid"""
+    value = library().cbm_stop_bit(bytes(image), a, int(pbch), al)
+    return None if value < 0 else bool(value)
 
 
 def choose_set(llrs, boundaries, force=False, forced_set=0):

@@ -91,6 +91,14 @@ int cbm_quantize(const uint8_t *image, int value) {
   return cbm::quantize(set, value);
 }
 
+int cbm_stop_bit(const uint8_t *image, int a_len, int pbch, int al) {
+  cbm::Code code;
+  if (!pair_code(a_len, pbch, al, code)) return -1;
+  cbm::TableSet set;
+  cbm::parse_image(image, set);
+  return cbm::stop_bit(set, code, al) ? 1 : 0;
+}
+
 int cbm_choose_set(const int8_t *llr, int e, const uint16_t *boundary, int force,
                    int forced_set) {
   if (force) return forced_set & 0xF;
@@ -129,6 +137,14 @@ int cbm_decode_snapshot(const int8_t *llr, int a_len, int pbch, int al, int list
   }
   cbm::TableSet set;
   cbm::parse_image(images + chosen * CBM_IMAGE_BYTES, set);
+
+  // Stop a pair whose set came from its mean magnitude
+  if (!force && cbm::stop_bit(set, code, al)) {
+    clear(result, CBM_STATUS_EARLY_TERM);
+    result->set = chosen;
+    return result->status;
+  }
+
   store(cbm::decode_llrs(code, set, pair_config(code, list_size, rnti_count, rnti), llr), result);
   result->set = chosen;
   return result->status;
@@ -145,10 +161,7 @@ int cbm_decode_indices(const uint8_t *indices, int a_len, int pbch, int al, int 
   cbm::TableSet set;
   cbm::parse_image(image, set);
   std::vector<uint8_t> channel(indices, indices + code.n);
-  for (uint8_t &index : channel) {
-    index &= 0xF;
-    if (set.mode3 && (index & 7) > 3) index = (index & 8) | 3;
-  }
+  for (uint8_t &index : channel) index &= 0xF;
   store(cbm::decode(code, set, pair_config(code, list_size, rnti_count, rnti), channel), result);
   return result->status;
 }

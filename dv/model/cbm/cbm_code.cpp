@@ -154,6 +154,9 @@ std::vector<int> rate_recover(const Code &code, const int8_t *llr) {
 }
 
 int quantize(const TableSet &set, int value) {
+  // A shortened position is a known bit in both modes
+  if (value == kShortenedValue) return 7;
+
   int count = set.mode3 ? 3 : 7;
   int magnitude = 0;
   for (int t = 0; t < count; t++)

@@ -47,13 +47,12 @@ class ListDecoder {
   uint8_t *beta_at(Path &path, int level, int offset) {
     return path.beta[(offset >> level) & 1] + (1 << level) - 1;
   }
-  int clamp(int magnitude) const { return set_.mode3 && magnitude > 3 ? 3 : magnitude; }
   int depth_of(int level) const { return code_.n_log2 - level; }
   int penalty(int depth, uint8_t index, int bit) const {
-    return bit != sign_of(index) ? set_.metric[depth][clamp(magnitude_of(index))] : 0;
+    return bit != sign_of(index) ? set_.metric[depth][magnitude_of(index)] : 0;
   }
   int reliability(int depth, uint8_t index) const {
-    return set_.metric[depth][clamp(magnitude_of(index))];
+    return set_.metric[depth][magnitude_of(index)];
   }
 
   uint8_t f(int depth, uint8_t a, uint8_t b) const { return set_.f_index[depth][a << 4 | b]; }
@@ -159,7 +158,7 @@ void ListDecoder::decide(const Node &node) {
           path.order[i] = i;
         }
         std::stable_sort(path.order, path.order + size, [&](uint8_t x, uint8_t y) {
-          return clamp(magnitude_of(alpha[x])) < clamp(magnitude_of(alpha[y]));
+          return magnitude_of(alpha[x]) < magnitude_of(alpha[y]);
         });
         if (node.cls == kSpc && parity) {
           beta[path.order[0]] ^= 1;

@@ -12,7 +12,11 @@ CLASSES = 9
 CHECKPOINTS = 3
 DISABLED = 0xFFFF
 CRC_BYTE = 1008
+STOP_LEVELS = 6
+STOP_BUCKETS = 17
 
+STOP_BIT = BEAT_BITS
+STOP_LEVEL_BITS = 20
 DEPTH_BIT = 2 * BEAT_BITS
 DEPTH_BITS = 6 * BEAT_BITS
 TAIL_BIT = 56 * BEAT_BITS
@@ -23,7 +27,8 @@ CLASS_BITS = 48
 
 @dataclass
 class Tables:
-    """Arrays are indexed by depth - 1. g holds 4-bit indices (bit 3 sign)."""
+    """Arrays are indexed by depth - 1. g holds 4-bit indices (bit 3 sign). stop is indexed
+    by level index (AL 1, 2, 4, 8, 16, PBCH) and K bucket."""
 
     three_bit: bool = False
     thresholds: list = field(default_factory=lambda: [1023] * 7)
@@ -32,6 +37,8 @@ class Tables:
     metric: np.ndarray = field(default_factory=lambda: np.zeros((DEPTHS, 8), dtype=np.int64))
     termination: np.ndarray = field(
         default_factory=lambda: np.full((CLASSES, CHECKPOINTS), DISABLED, dtype=np.int64))
+    stop: np.ndarray = field(
+        default_factory=lambda: np.zeros((STOP_LEVELS, STOP_BUCKETS), dtype=np.int64))
 
 
 def _put(word, value, position, width):
@@ -45,6 +52,12 @@ def pack(tables):
     word = _put(0, int(tables.three_bit), 0, 1)
     for t, threshold in enumerate(tables.thresholds):
         word = _put(word, threshold, 16 + 10 * t, 10)
+
+    # Stop bits
+    for level in range(STOP_LEVELS):
+        for bucket in range(STOP_BUCKETS):
+            word = _put(word, tables.stop[level, bucket],
+                        STOP_BIT + STOP_LEVEL_BITS * level + bucket, 1)
 
     # Depth blocks
     for d in range(DEPTHS):

@@ -28,6 +28,12 @@ constexpr int kRntiIndexNone = 0xF;
 constexpr int kMaxDepth = 9;
 constexpr int kNumClasses = 9;
 constexpr int kNumCheckpoints = 3;
+constexpr int kStopLevels = 6;
+constexpr int kStopBuckets = 17;
+constexpr int kStopLevelBits = 20;
+constexpr int kStopMinK = 36;
+constexpr int kStopBucketStep = 8;
+constexpr int kStopLevelPbch = 5;
 
 enum Status {
   kStatusOk = 0,
@@ -81,6 +87,7 @@ struct TableSet {
   std::array<int, 7> threshold{};
   uint8_t metric[kMaxDepth + 1][8] = {};
   uint16_t term[kNumClasses][kNumCheckpoints] = {};
+  uint32_t stop[kStopLevels] = {};
   uint8_t f[kMaxDepth + 1][8][8] = {};
   uint8_t g[kMaxDepth + 1][2][8][8] = {};
 
@@ -123,6 +130,11 @@ int choose_set(const int8_t *llr, int e, const uint16_t *boundary);
 uint32_t crc32_ieee(const uint8_t *data, int length);
 bool image_crc_ok(const uint8_t *image);
 void parse_image(const uint8_t *image, TableSet &set);
+
+// Stop bit of a pair: level index 0 to 4 for AL 1 to 16, 5 for PBCH, K bucket 0 to 16
+int stop_level(int al, bool pbch);
+int stop_bucket(int k);
+bool stop_bit(const TableSet &set, const Code &code, int al);
 
 // List decoder on channel indices
 PairResult decode(const Code &code, const TableSet &set, const PairConfig &config,

@@ -16,6 +16,7 @@ constexpr int kThresholdBit = 432;
 constexpr int kThresholdWidth = 16;
 constexpr int kClassBits = 48;
 constexpr int kCrcBytes = 1008;
+constexpr int kStopBeat = 1;
 
 unsigned field(const uint8_t *image, int bit, int width) {
   unsigned value = 0;
@@ -47,6 +48,10 @@ void parse_image(const uint8_t *image, TableSet &set) {
   set.mode3 = field(image, 0, 1) != 0;
   for (int t = 0; t < 7; t++) set.threshold[t] = field(image, 16 + 10 * t, 10);
 
+  // Stop masks of beat 1, one 20-bit field a level
+  for (int l = 0; l < kStopLevels; l++)
+    set.stop[l] = field(image, kStopBeat * kBeatBits + kStopLevelBits * l, kStopBuckets);
+
   // Depth blocks, six beats each
   for (int d = 1; d <= kMaxDepth; d++) {
     int base = (kFirstDepthBeat + kDepthBeats * (d - 1)) * kBeatBits;
@@ -59,19 +64,18 @@ void parse_image(const uint8_t *image, TableSet &set) {
     }
   }
 
-  // Full-index lookups, clamped in 3-bit mode
-  auto clamp = [&set](int magnitude) { return set.mode3 && magnitude > 3 ? 3 : magnitude; };
+  // Full-index lookups
   for (int d = 1; d <= kMaxDepth; d++) {
     for (int a = 0; a < 16; a++) {
       for (int b = 0; b < 16; b++) {
         int sign_a = a >> 3, sign_b = b >> 3;
         set.f_index[d][a << 4 | b] =
-            static_cast<uint8_t>((sign_a ^ sign_b) << 3 | clamp(set.f[d][a & 7][b & 7]));
+            static_cast<uint8_t>((sign_a ^ sign_b) << 3 | set.f[d][a & 7][b & 7]);
         for (int bit = 0; bit < 2; bit++) {
           int agree = (sign_a ^ bit) == sign_b ? 1 : 0;
           int entry = set.g[d][agree][a & 7][b & 7];
           set.g_index[d][bit][a << 4 | b] =
-              static_cast<uint8_t>((sign_b ^ (entry >> 3)) << 3 | clamp(entry & 7));
+              static_cast<uint8_t>((sign_b ^ (entry >> 3)) << 3 | (entry & 7));
         }
       }
     }
@@ -87,6 +91,22 @@ void parse_image(const uint8_t *image, TableSet &set) {
     for (int k = 0; k < kNumCheckpoints; k++)
       set.term[c][k] = field(image, tail + kThresholdBit + kClassBits * c + kThresholdWidth * k,
                              kThresholdWidth);
+}
+
+int stop_level(int al, bool pbch) {
+  if (pbch) return kStopLevelPbch;
+  int level = 0;
+  while ((1 << level) < al) level++;
+  return level;
+}
+
+int stop_bucket(int k) { return (k - kStopMinK) / kStopBucketStep; }
+
+bool stop_bit(const TableSet &set, const Code &code, int al) {
+  int level = stop_level(al, code.pbch);
+  int bucket = stop_bucket(code.k);
+  if (level >= kStopLevels || bucket < 0 || bucket >= kStopBuckets) return false;
+  return (set.stop[level] >> bucket) & 1;
 }
 
 }  // namespace cbm

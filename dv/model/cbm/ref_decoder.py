@@ -99,21 +99,18 @@ class Decoder:
 
     # Index arithmetic
 
-    def clamp(self, magnitude):
-        return np.minimum(magnitude, 3) if self.tables.three_bit else magnitude
-
     def f(self, depth, a, b):
         sign = (a >> 3) ^ (b >> 3)
         magnitude = self.tables.f[depth - 1][a & 7, b & 7]
-        return (sign << 3) | self.clamp(magnitude)
+        return (sign << 3) | magnitude
 
     def g(self, depth, a, b, u):
         agree = (((a >> 3) ^ u) == (b >> 3)).astype(np.int64)
         entry = self.tables.g[depth - 1][agree, a & 7, b & 7]
-        return (((b >> 3) ^ (entry >> 3)) << 3) | self.clamp(entry & 7)
+        return (((b >> 3) ^ (entry >> 3)) << 3) | (entry & 7)
 
     def cost(self, depth, index):
-        return int(self.tables.metric[depth - 1][self.clamp(int(index) & 7)])
+        return int(self.tables.metric[depth - 1][int(index) & 7])
 
     def penalty(self, depth, index, bit):
         return self.cost(depth, index) if bit != (int(index) >> 3) else 0
@@ -160,7 +157,7 @@ class Decoder:
         for path in self.paths:
             alpha = [int(v) for v in path.alpha[level]]
             hard = [v >> 3 for v in alpha]
-            order = sorted(range(size), key=lambda i: (int(self.clamp(alpha[i] & 7)), i))
+            order = sorted(range(size), key=lambda i: (alpha[i] & 7, i))
             beta = list(hard)
             if node_class == SPC and sum(hard) % 2:
                 beta[order[0]] ^= 1
@@ -271,8 +268,6 @@ class Decoder:
         """(status, rnti index, metric, payload bits, leaves, checkpoint metrics)"""
         start = Path()
         start.alpha[self.n] = np.asarray(channel, dtype=np.int64) & 0xF
-        if self.tables.three_bit:
-            start.alpha[self.n] = (start.alpha[self.n] & 8) | np.minimum(start.alpha[self.n] & 7, 3)
         if not self.pbch:
             for d in range(self.padded, self.padded + 24):
                 start.crc ^= crc_column(d)

@@ -2,6 +2,7 @@
 """Self-test of the bit-exact model against the frame generator"""
 
 import argparse
+import copy
 import sys
 import zlib
 from pathlib import Path
@@ -45,6 +46,8 @@ def uniform_image(step, three_bit=False, termination=None):
 
 
 def quantize(thresholds, three_bit, value):
+    if value == 511:
+        return 7
     count = 3 if three_bit else 7
     magnitude = sum(1 for t in range(count) if abs(value) >= thresholds[t])
     return (8 if value < 0 else 0) | magnitude
@@ -71,6 +74,14 @@ def check_images(checker):
         mismatches = [v for v in values
                       if cbm.quantize(data, v) != quantize(tables.thresholds, three_bit, v)]
         checker.check(not mismatches, f"quantizer three_bit={three_bit} at {mismatches[:4]}")
+
+        # The shortened value is magnitude 7 even where it reaches no threshold
+        tables.thresholds = [600] * 7
+        data = cbm_image.pack(tables)
+        got = [cbm.quantize(data, v) for v in (511, 510, -511, 600)]
+        want = [7, 0, 8, 3 if three_bit else 7]
+        checker.check(got == want, f"+511 and neighbours three_bit={three_bit}: {got}, "
+                                   f"expected {want}")
 
 
 def check_code_params(checker):
@@ -326,6 +337,187 @@ def check_reference(checker, frames):
     checker.check(all(statuses > 0), "reference cases reach every outcome")
 
 
+def clamped(tables):
+    """Copy of 3-bit tables as the old clamped mode read them, for contrast only"""
+    other = copy.deepcopy(tables)
+    other.f = np.minimum(other.f, 3)
+    other.g = (other.g & 8) | np.minimum(other.g & 7, 3)
+    other.metric[:, 4:] = other.metric[:, 3:4]
+    return other
+
+
+def check_three_bit(checker, frames):
+    print(f"3-bit mode without clamps on {frames} index frames", flush=True)
+    rng = np.random.default_rng(13)
+
+    # Metric entries above magnitude 3 that differ from magnitude 3
+    tables = cbm_image.min_sum(32, three_bit=True)
+    for d in range(cbm_image.DEPTHS):
+        tables.metric[d] = [0, 2, 4, 6, 11, 17, 23, 29]
+    image = cbm_image.pack(tables)
+    old = clamped(tables)
+    differ = 0
+    for index in range(frames):
+        a, level, pbch = reference_cases()[index % len(reference_cases())]
+        params = cb_frames.code_params(a, level, pbch=pbch)
+        rntis = [] if pbch else [0x3A5C, 0x0101]
+        payload = rng.integers(0, 2, a)
+        c = cb_frames.crc_attach(cb_frames.pad_payload(payload, params),
+                                 None if pbch else rntis[index % 2])
+        d = cb_frames.polar_encode(c, params)
+        flips = rng.random(params.N) < 0.08
+        indices = ((d ^ flips) << 3) | rng.integers(0, 4, params.N)
+        got = cbm.decode_indices(indices, a, level, image, 8, rntis, pbch)
+        want = ref_decoder.Decoder(params, tables, 8, rntis).run(indices)
+        before = ref_decoder.Decoder(params, old, 8, rntis).run(indices)
+        differ += int(before[2] != want[2] or before[0] != want[0])
+        ok = (got.status, got.rnti_index, got.metric, got.leaves) == \
+            (want[0], want[1], want[2], want[4]) \
+            and list(got.payload[:params.padded_size]) == want[3]
+        checker.check(ok, f"3-bit frame {index}: A={a} AL={level}: model {got.status_name} "
+                          f"metric {got.metric}, reference {want[0]} metric {want[2]}")
+    print(f"  {differ} of {frames} decodes differ from a clamped decode", flush=True)
+    checker.check(differ > frames // 4, f"magnitudes 4 to 7 after depth 1 change only {differ} "
+                                        f"of {frames} decodes")
+
+    # Shortened code: positions from E up are known bits of magnitude 7
+    a, level = 24, 1
+    params = cb_frames.code_params(a, level)
+    checker.check(params.mode == "shortening", f"A={a} AL={level} is {params.mode}")
+    sevens = 0
+    tables = cbm_image.min_sum(48, three_bit=True)
+    tables.metric[:, 7] = 63
+    image = cbm_image.pack(tables)
+    for index in range(frames):
+        payload, _, llrs = frame(rng, a, level, 0x2222, 6.0)
+        values = cb_frames.rate_recover(llrs, params)
+        indices = [quantize(tables.thresholds, True, int(v)) for v in values]
+        sevens += sum(1 for v in indices if v & 7 == 7)
+        got = cbm.decode(llrs, a, level, image, 8, [0x2222])
+        want = ref_decoder.Decoder(params, tables, 8, [0x2222]).run(indices)
+        ok = (got.status, got.rnti_index, got.metric, got.leaves) == \
+            (want[0], want[1], want[2], want[4]) \
+            and list(got.payload[:params.padded_size]) == want[3]
+        checker.check(ok, f"shortened 3-bit frame {index}: model {got.status_name} metric "
+                          f"{got.metric}, reference {want[0]} metric {want[2]}")
+        checker.check(want[0] == 0 and list(want[3][:a]) == list(payload),
+                      f"shortened 3-bit frame {index} decodes")
+    checker.check(sevens == frames * (params.N - params.E),
+                  f"{sevens} channel indices of magnitude 7, expected "
+                  f"{frames * (params.N - params.E)}")
+
+
+def stop_position(a, level, pbch=False):
+    """Level index and K bucket of a pair, as the interface specification numbers them"""
+    k = 56 if pbch else max(a, 12) + 24
+    return (5 if pbch else [1, 2, 4, 8, 16].index(level)), (k - 36) // 8
+
+
+def stop_image(bits, step=32):
+    tables = cbm_image.min_sum(step)
+    for level, bucket in bits:
+        tables.stop[level, bucket] = 1
+    return cbm_image.pack(tables)
+
+
+def check_stop(checker):
+    print("stop bits by level and K bucket", flush=True)
+    rng = np.random.default_rng(14)
+    plain = stop_image([])
+
+    # Bucket edges at every level
+    cases = [(a, level, False) for level in LEVELS for a in (1, 12, 19, 20, 27, 28, 100, 140)
+             if max(a, 12) + 24 <= 108 * level] + [(32, 8, True)]
+    for a, level, pbch in cases:
+        position = stop_position(a, level, pbch)
+        level_index, bucket = position
+        near = [(level_index, bucket - 1), (level_index, bucket + 1),
+                ((level_index + 1) % 6, bucket)]
+        near = [(l, b) for l, b in near if 0 <= b < 17]
+        checker.check(cbm.stop_bit(stop_image([position]), a, level, pbch) is True,
+                      f"stop bit {position} of A={a} AL={level} pbch={pbch}")
+        checker.check(cbm.stop_bit(stop_image(near), a, level, pbch) is False,
+                      f"neighbours {near} leave A={a} AL={level} pbch={pbch} alone")
+    everything = cbm_image.Tables()
+    everything.stop[:] = 1
+    everything = cbm_image.pack(everything)
+    field = int.from_bytes(everything[16:32], "little")
+    expected = sum(((1 << 17) - 1) << (20 * level) for level in range(6))
+    checker.check(field == expected, f"stop bits in beat 1: {field:032x}")
+
+    # Snapshots: the chosen set stops, others and forced sets do not
+    bounds = [16 * 8 * m for m in range(1, 16)]
+    rnti = 0x4321
+    for a, level in [(40, 2), (140, 8), (12, 1), (57, 16)]:
+        payload, _, llrs = frame(rng, a, level, rnti, 6.0)
+        total = int(np.sum(np.abs(np.maximum(llrs, -127))))
+        chosen = sum(1 for b in bounds if 16 * total >= b * 108 * level)
+        position = stop_position(a, level)
+        images = {s: plain for s in range(16)}
+        reference = cbm.decode_snapshot(llrs, a, level, images, 0xFFFF, bounds, 8, [rnti])
+        checker.check(reference.status == 0 and reference.set == chosen
+                      and np.array_equal(reference.payload[:a], payload),
+                      f"A={a} AL={level} decodes with set {reference.set} (expected {chosen})")
+
+        images[chosen] = stop_image([position])
+        stopped = cbm.decode_snapshot(llrs, a, level, images, 0xFFFF, bounds, 8, [rnti])
+        checker.check((stopped.status, stopped.metric, stopped.rnti_index, stopped.set,
+                       stopped.leaves) == (2, 0, 0xF, chosen, 0)
+                      and not stopped.payload.any(),
+                      f"A={a} AL={level} stopped in set {chosen}: {stopped.status_name} metric "
+                      f"{stopped.metric} rnti {stopped.rnti_index} set {stopped.set} "
+                      f"leaves {stopped.leaves}")
+
+        forced = cbm.decode_snapshot(llrs, a, level, images, 0xFFFF, bounds, 8, [rnti],
+                                     force=True, forced_set=chosen)
+        direct = cbm.decode(llrs, a, level, images[chosen], 8, [rnti])
+        checker.check(forced.status == 0 and forced.set == chosen
+                      and (forced.metric, forced.leaves) == (direct.metric, direct.leaves)
+                      and np.array_equal(forced.payload[:a], payload),
+                      f"forced set {chosen} with its stop bit decodes A={a} AL={level}: "
+                      f"{forced.status_name}")
+
+        images = {s: stop_image([position]) for s in range(16) if s != chosen}
+        images[chosen] = plain
+        other = cbm.decode_snapshot(llrs, a, level, images, 0xFFFF, bounds, 8, [rnti])
+        checker.check((other.status, other.metric, other.leaves) ==
+                      (reference.status, reference.metric, reference.leaves),
+                      f"stop bits of other sets leave A={a} AL={level} alone")
+
+        unmapped = cbm.decode_snapshot(llrs, a, level, images, 0xFFFF & ~(1 << chosen), bounds,
+                                       8, [rnti])
+        checker.check(unmapped.status == 4 and unmapped.set == chosen,
+                      f"an unmapped set gives no-table before any stop: {unmapped.status_name}")
+
+    # Record of a stopped pair
+    units = 16
+    fill = rng.integers(-30, 31, 108 * units)
+    job = cbm.Job()
+    job.header0 = 0x0A0B | (3 << 24)
+    job.header1 = 2 | (1 << 16)
+    job.size[0] = (1 << 31) | 40
+    job.rnti[0] = rnti
+    job.cand[0] = 4 | (2 << 8) | (1 << 16)
+    job.cand[1] = 8 | (4 << 8) | (1 << 16)
+    total = int(np.sum(np.abs(np.maximum(fill[108 * 4:108 * 6], -127))))
+    chosen = sum(1 for b in bounds if 16 * total >= b * 216)
+    images = {s: plain for s in range(16)}
+    images[chosen] = stop_image([stop_position(40, 2)])
+    records = cbm.job_records(job, fill, units, 0x1F2E, 0xFFFF, bounds, images)
+    value = int.from_bytes(records[0], "little")
+    fields = {"status": (value >> 32) & 0xF, "set": (value >> 40) & 0xF,
+              "rnti index": (value >> 44) & 0xF, "rnti": (value >> 48) & 0xFFFF,
+              "metric": (value >> 64) & 0xFFFF, "generation": (value >> 80) & 0xFFFF,
+              "cycles": (value >> 96) & 0xFFF, "A'": (value >> 108) & 0xFF,
+              "payload": value >> 116}
+    want = {"status": 2, "set": chosen, "rnti index": 0xF, "rnti": 0, "metric": 0,
+            "generation": 0x1F2E, "cycles": 0, "A'": 40, "payload": 0}
+    checker.check(fields == want, f"stopped record {fields}, expected {want}")
+    second = int.from_bytes(records[1], "little")
+    checker.check((second >> 32) & 0xF != 2 or (second >> 64) & 0xFFFF != 0,
+                  "the level 4 pair of the same job is decoded")
+
+
 def check_jobs(checker):
     print("job records", flush=True)
     rng = np.random.default_rng(9)
@@ -411,11 +603,13 @@ def check_committed_sets(checker):
         images = {s: (folder / f"{family}_{s:02d}.bin").read_bytes() for s in range(16)}
         checker.check(all(cbm.image_check(data) for data in images.values()),
                       f"{family} images pass their CRC-32")
+        reserved = sum(((1 << 3) - 1) << (20 * level + 17) for level in range(6)) | (0xFF << 120)
         old_layout = [s for s, data in images.items()
-                      if any(data[16:32]) or not any(data[56 * 16:63 * 16])]
-        if not checker.check(not old_layout, f"{family} sets {old_layout} carry metrics in beat 1 "
-                                             "and none in the tail block (image layout before "
-                                             "tables by depth)"):
+                      if int.from_bytes(data[16:32], "little") & reserved
+                      or not any(data[56 * 16:63 * 16])]
+        if not checker.check(not old_layout, f"{family} sets {old_layout} use reserved bits of "
+                                             "beat 1 or have no tail block (an older image "
+                                             "layout)"):
             continue
         errors = 0
         for index in range(24):
@@ -444,6 +638,8 @@ def main(argv=None):
     check_termination(checker)
     check_depths(checker)
     check_reference(checker, args.reference_frames)
+    check_three_bit(checker, 30)
+    check_stop(checker)
     check_jobs(checker)
     check_committed_sets(checker)
     print(f"{checker.passed} passed, {checker.failed} failed")
