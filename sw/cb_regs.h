@@ -185,6 +185,14 @@ static inline uint32_t cb_rec_bits(const struct cb_record *r, unsigned lsb, unsi
 #define CB_IMG_THRESH_BIT(t) (16u + 10u * ((t) - 1u))
 #define CB_IMG_THRESH_W     10u
 
+/* Stop bits in beat 1, 20 bits a level index l, bit b the K bucket */
+#define CB_IMG_STOP_LEVELS  6u
+#define CB_IMG_STOP_BUCKETS 17u
+#define CB_IMG_STOP_PBCH    5u
+#define CB_IMG_STOP_BIT(l, b) (CB_IMG_BEAT_BITS + 20u * (l) + (b))
+#define CB_IMG_STOP_BYTE(l, b) (CB_IMG_STOP_BIT(l, b) / 8u)
+#define CB_IMG_STOP_SHIFT(l, b) (CB_IMG_STOP_BIT(l, b) % 8u)
+
 /* f and g tables of depth d = 1 to 9, six beats each from beat 2 */
 #define CB_IMG_DEPTHS       9u
 #define CB_IMG_DEPTH_BIT(d) ((2u + 6u * ((d) - 1u)) * CB_IMG_BEAT_BITS)
@@ -215,6 +223,21 @@ static inline unsigned cb_code_class(unsigned log2_n, unsigned k)
   return 3u * (log2_n - 7u) + range;
 }
 
+/* Level index of a pair: 0 to 4 for DCI at AL 1, 2, 4, 8 and 16, 5 for PBCH */
+static inline unsigned cb_stop_level(unsigned level, unsigned pbch)
+{
+  unsigned index = 0;
+  if (pbch) return CB_IMG_STOP_PBCH;
+  while (index < 4u && (1u << index) < level) index++;
+  return index;
+}
+
+/* K bucket of a pair, K = 36 to 164 */
+static inline unsigned cb_stop_bucket(unsigned k)
+{
+  return (k - 36u) / 8u;
+}
+
 /* Write a field of up to 32 bits into an image */
 static inline void cb_img_put(uint8_t *image, unsigned lsb, unsigned width, uint32_t value)
 {
@@ -234,6 +257,17 @@ static inline uint32_t cb_img_get(const uint8_t *image, unsigned lsb, unsigned w
     value |= (uint32_t)((image[bit / 8] >> (bit % 8)) & 1u) << i;
   }
   return value;
+}
+
+/* Stop bit of a level index and K bucket */
+static inline unsigned cb_img_stop(const uint8_t *image, unsigned level_index, unsigned bucket)
+{
+  return (image[CB_IMG_STOP_BYTE(level_index, bucket)] >> CB_IMG_STOP_SHIFT(level_index, bucket)) & 1u;
+}
+
+static inline void cb_img_set_stop(uint8_t *image, unsigned level_index, unsigned bucket, unsigned stop)
+{
+  cb_img_put(image, CB_IMG_STOP_BIT(level_index, bucket), 1u, stop & 1u);
 }
 
 #endif

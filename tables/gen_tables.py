@@ -4,6 +4,7 @@
 import argparse
 import functools
 import math
+import re
 import sys
 from dataclasses import dataclass
 from decimal import ROUND_FLOOR, ROUND_HALF_EVEN, Context, Decimal, localcontext
@@ -707,25 +708,65 @@ def ib_set(pmf, three_bit, codes, weights):
 
 # Termination thresholds
 
+STOP_MASK = re.compile(r"0x[0-9A-Fa-f]+")
+DECIMAL_FIELD = re.compile(r"[0-9]+")
+
+
+def decimal_fields(fields, where, what):
+    """Plain decimal integers, without sign, blanks or underscores"""
+    if not all(DECIMAL_FIELD.fullmatch(text) for text in fields):
+        raise ValueError(f"{where}: {what} must be decimal integers")
+    return [int(text) for text in fields]
+
+
 def load_termination(path=TERMINATION_FILE):
-    """C1 to C3 by family, set and code class, 65535 where no line is given"""
+    """Thresholds C1 to C3 and stop bits by family and set.
+
+    A code class without a threshold line gets 65535, and a level without a stop line gets
+    no stop bits.
+    """
     thresholds = {(family, index): np.full((image.CODE_CLASSES, image.CHECKPOINTS),
                                            image.DISABLED_TERMINATION, dtype=np.int64)
                   for family in FAMILIES for index in range(SET_COUNT)}
+    stops = {(family, index): np.zeros((image.STOP_LEVELS, image.STOP_BUCKETS), dtype=np.int64)
+             for family in FAMILIES for index in range(SET_COUNT)}
     seen = set()
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         fields = line.split("#")[0].split()
         if not fields:
             continue
         where = f"{path}:{number}"
+
+        # Stop line
+        if fields[0] == "stop":
+            if len(fields) != 5:
+                raise ValueError(f"{where}: expected stop, family, set, level and mask")
+            family = fields[1]
+            if family not in FAMILIES:
+                raise ValueError(f"{where}: unknown family {family}")
+            index, level_index = decimal_fields(fields[2:4], where, "set and level")
+            if not STOP_MASK.fullmatch(fields[4]):
+                raise ValueError(f"{where}: mask must be hexadecimal with a 0x prefix")
+            mask = int(fields[4], 16)
+            if not 0 <= index < SET_COUNT or not 0 <= level_index < image.STOP_LEVELS:
+                raise ValueError(f"{where}: set or level out of range")
+            if mask >> image.STOP_BUCKETS:
+                raise ValueError(f"{where}: mask wider than {image.STOP_BUCKETS} buckets")
+            key = ("stop", family, index, level_index)
+            if key in seen:
+                raise ValueError(f"{where}: second stop line for {family} set {index} "
+                                 f"level {level_index}")
+            seen.add(key)
+            stops[(family, index)][level_index] = [(mask >> b) & 1
+                                                   for b in range(image.STOP_BUCKETS)]
+            continue
+
+        # Threshold line
         if len(fields) != 6:
             raise ValueError(f"{where}: expected family, set, class and three thresholds")
         family = fields[0]
-        try:
-            index, code_class = int(fields[1]), int(fields[2])
-            values = [int(field) for field in fields[3:]]
-        except ValueError:
-            raise ValueError(f"{where}: set, class and thresholds must be integers") from None
+        index, code_class, *values = decimal_fields(fields[1:], where,
+                                                    "set, class and thresholds")
         if family not in FAMILIES:
             raise ValueError(f"{where}: unknown family {family}")
         if not 0 <= index < SET_COUNT or not 0 <= code_class < image.CODE_CLASSES:
@@ -736,13 +777,13 @@ def load_termination(path=TERMINATION_FILE):
             raise ValueError(f"{where}: second line for {family} set {index} class {code_class}")
         seen.add((family, index, code_class))
         thresholds[(family, index)][code_class] = values
-    return thresholds
+    return thresholds, stops
 
 
 def generate(output, report=print, termination_path=TERMINATION_FILE):
     output = Path(output)
     output.mkdir(parents=True, exist_ok=True)
-    termination = load_termination(termination_path)
+    termination, stops = load_termination(termination_path)
     codes = mix_codes()
     report(f"{len(codes)} codes in the mix")
 
@@ -756,16 +797,21 @@ def generate(output, report=print, termination_path=TERMINATION_FILE):
             count = 2 ** (bits - 1) - 1
             table_set, step, offset = uniform_set(pmf, three_bit)
             table_set.termination = termination[(f"uniform{bits}", index)]
+            table_set.stop = stops[(f"uniform{bits}", index)]
             (output / f"uniform{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
             report(f"set {index:2d} mean |v| {float(mean):6.2f}: uniform{bits} "
                    f"step {float(step):5.2f} offset {offset} "
                    f"thresholds {table_set.thresholds[:count]}")
             table_set = ib_set(pmf, three_bit, codes, weights)
             table_set.termination = termination[(f"ib{bits}", index)]
+            table_set.stop = stops[(f"ib{bits}", index)]
             (output / f"ib{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
             report(f"set {index:2d} mean |v| {float(mean):6.2f}: ib{bits} "
                    f"at {float(snr_db):6.2f} dB thresholds {table_set.thresholds[:count]} "
                    f"metric {[list(row[:count + 1]) for row in table_set.metric.tolist()]}")
+    report("stop bits by family: " + ", ".join(
+        f"{family} {sum(int(stops[(family, index)].sum()) for index in range(SET_COUNT))}"
+        for family in FAMILIES))
     codes = boundary_codes()
     (output / "boundaries.txt").write_text("".join(f"{code}\n" for code in codes))
     report(f"boundaries {codes}")
@@ -777,7 +823,8 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--output", default=str(Path(__file__).resolve().parent / "images"))
     parser.add_argument("--termination", default=str(TERMINATION_FILE),
-                        help="calibrated C1 to C3 per family, set and code class")
+                        help="calibrated C1 to C3 per family, set and code class, "
+                        "and stop bits per family, set and level")
     args = parser.parse_args(argv)
     generate(args.output, termination_path=args.termination)
     return 0

@@ -30,13 +30,24 @@ TERMINATION_BIT = 432
 TERMINATION_BITS = 48
 TERMINATION_WIDTH = 16
 
+# Stop bits in beat 1, one 20-bit field a level index
+STOP_BIT = BEAT_BITS
+STOP_LEVEL_BITS = 20
+STOP_LEVELS = 6
+STOP_BUCKETS = 17
+STOP_LEVEL_PBCH = 5
+STOP_MIN_K = 36
+STOP_MAX_K = 164
+STOP_BUCKET_K = 8
+AGGREGATION_LEVELS = (1, 2, 4, 8, 16)
+
 
 @dataclass
 class TableSet:
     """One set. Arrays are indexed by depth - 1, and g holds 4-bit indices (bit 3 sign).
 
     pack() broadcasts a metric of 8 entries to every depth and a termination row of three
-    thresholds to every code class.
+    thresholds to every code class. stop[l, b] is the stop bit of level index l and K bucket b.
     """
 
     three_bit: bool = False
@@ -48,6 +59,8 @@ class TableSet:
                                         dtype=np.int64))
     f: np.ndarray = field(default_factory=lambda: np.zeros((DEPTHS, 8, 8), dtype=np.int64))
     g: np.ndarray = field(default_factory=lambda: np.zeros((DEPTHS, 2, 8, 8), dtype=np.int64))
+    stop: np.ndarray = field(
+        default_factory=lambda: np.zeros((STOP_LEVELS, STOP_BUCKETS), dtype=np.int64))
 
     def g_sign(self, depth, agree, a, b):
         return int(self.g[depth - 1, agree, a, b]) >> 3
@@ -84,6 +97,31 @@ def termination_position(code_class, checkpoint):
             + TERMINATION_WIDTH * (checkpoint - 1))
 
 
+def stop_position(level_index, bucket):
+    if not (0 <= level_index < STOP_LEVELS and 0 <= bucket < STOP_BUCKETS):
+        raise ValueError(f"no stop bit for level index {level_index}, bucket {bucket}")
+    return STOP_BIT + STOP_LEVEL_BITS * level_index + bucket
+
+
+def stop_level(level, pbch=False):
+    """Level index of a pair: 0 to 4 for DCI at AL 1 to 16, 5 for PBCH"""
+    if pbch:
+        return STOP_LEVEL_PBCH
+    return AGGREGATION_LEVELS.index(level)
+
+
+def stop_bucket(k):
+    """K bucket of a pair, 0 for K = 36 to 43 up to 16 for K = 164"""
+    if not STOP_MIN_K <= k <= STOP_MAX_K:
+        raise ValueError(f"K = {k} has no bucket")
+    return (k - STOP_MIN_K) // STOP_BUCKET_K
+
+
+def stop_masks(table_set):
+    """17-bit bucket mask of every level index"""
+    return [sum(int(bit) << b for b, bit in enumerate(row)) for row in table_set.stop]
+
+
 def code_class(n, k):
     """Code class of a pair from log2 N and K"""
     return 3 * (n - 7) + (0 if k <= 56 else 1 if k <= 100 else 2)
@@ -97,6 +135,14 @@ def pack(table_set):
     word = _put(0, int(table_set.three_bit), MODE_BIT, 1)
     for t, threshold in enumerate(table_set.thresholds):
         word = _put(word, threshold, THRESHOLD_BIT + THRESHOLD_WIDTH * t, THRESHOLD_WIDTH)
+
+    # Stop bits
+    stop = np.asarray(table_set.stop, dtype=np.int64)
+    if stop.shape != (STOP_LEVELS, STOP_BUCKETS):
+        raise ValueError(f"stop bits have shape {stop.shape}")
+    for level_index in range(STOP_LEVELS):
+        for bucket in range(STOP_BUCKETS):
+            word = _put(word, stop[level_index, bucket], stop_position(level_index, bucket), 1)
 
     # Depth blocks
     for depth in range(1, DEPTHS + 1):
@@ -141,6 +187,9 @@ def parse(data, check_crc=True):
         thresholds=[_get(word, THRESHOLD_BIT + THRESHOLD_WIDTH * t, THRESHOLD_WIDTH)
                     for t in range(7)],
     )
+    for level_index in range(STOP_LEVELS):
+        for bucket in range(STOP_BUCKETS):
+            table_set.stop[level_index, bucket] = _get(word, stop_position(level_index, bucket), 1)
     for depth in range(1, DEPTHS + 1):
         for a in range(8):
             for b in range(8):

@@ -45,11 +45,13 @@ def test_layout():
     table_set.termination[4, 1] = 0x8001
     table_set.f[4, 2, 5] = 0b101
     table_set.g[8, 1, 7, 3] = 0b1001
+    table_set.stop[3, 16] = 1
     data = image.pack(table_set)
 
     ok = bit(data, 0, 0) == 1
     ok &= all(bit(data, 0, 36 + i) == 1 for i in range(10))
     ok &= bit(data, 0, 35) == 0 and bit(data, 0, 46) == 0
+    ok &= bit(data, 1, 20 * 3 + 16) == 1
     f_bit = 3 * (8 * 2 + 5)
     ok &= [bit(data, 2 + 6 * 4 + f_bit // 128, f_bit % 128 + i) for i in range(3)] == [1, 0, 1]
     g_bit = 192 + 4 * (64 + 8 * 7 + 3)
@@ -62,7 +64,34 @@ def test_layout():
     ok &= [bit(data, 56 + termination_bit // 128, termination_bit % 128 + i)
            for i in range(16)] == [1] + [0] * 14 + [1]
     ones = sum(bin(byte).count("1") for byte in data[: image.CRC_BYTE])
-    check("fields sit at their documented bits", ok and ones == 1 + 10 + 2 + 2 + 2 + 2)
+    check("fields sit at their documented bits", ok and ones == 1 + 10 + 1 + 2 + 2 + 2 + 2)
+
+    # Every stop bit on its own, by level index and K bucket
+    misplaced = []
+    for level_index in range(image.STOP_LEVELS):
+        for bucket in range(image.STOP_BUCKETS):
+            table_set = image.TableSet()
+            table_set.termination = np.zeros((9, 3), dtype=np.int64)
+            table_set.stop[level_index, bucket] = 1
+            data = image.pack(table_set)
+            position = 128 + 20 * level_index + bucket
+            lone = (data[position // 8] == 1 << (position % 8)
+                    and sum(bin(byte).count("1") for byte in data[: image.CRC_BYTE]) == 1)
+            parsed = image.parse(data)
+            if not lone or not np.array_equal(parsed.stop, table_set.stop):
+                misplaced.append((level_index, bucket))
+    check("stop bit S[l][b] sits at beat 1 bit 20l + b", not misplaced, str(misplaced[:4]))
+    levels = [image.stop_level(level) for level in (1, 2, 4, 8, 16)] + [image.stop_level(8, True)]
+    buckets = [image.stop_bucket(k) for k in (36, 43, 44, 56, 163, 164)]
+    refused = 0
+    for k in (35, 165):
+        try:
+            image.stop_bucket(k)
+        except ValueError:
+            refused += 1
+    check("level indices and K buckets follow the interface",
+          levels == [0, 1, 2, 3, 4, 5] and buckets == [0, 0, 1, 2, 15, 16] and refused == 2,
+          f"{levels} {buckets}")
 
     # Metric and thresholds of neighbouring depths and classes must not overlap
     table_set = image.TableSet()
@@ -84,8 +113,10 @@ def test_round_trip(rng):
     table_set.termination = rng.integers(0, 1 << 16, (9, 3))
     table_set.f = rng.integers(0, 8, (9, 8, 8))
     table_set.g = rng.integers(0, 16, (9, 2, 8, 8))
+    table_set.stop = rng.integers(0, 2, (image.STOP_LEVELS, image.STOP_BUCKETS))
     parsed = image.parse(image.pack(table_set))
     same = (parsed.thresholds == table_set.thresholds
+            and np.array_equal(parsed.stop, table_set.stop)
             and np.array_equal(parsed.metric, table_set.metric)
             and np.array_equal(parsed.termination, table_set.termination)
             and np.array_equal(parsed.f, table_set.f) and np.array_equal(parsed.g, table_set.g)
@@ -115,7 +146,9 @@ def test_crc(rng):
 def reserved_bits_clear(data):
     word = int.from_bytes(data, "little")
     mask = ((1 << 16) - 2) | (((1 << 128) - 1) ^ ((1 << 86) - 1))
-    mask |= ((1 << 128) - 1) << 128
+    stop_bits = sum(((1 << image.STOP_BUCKETS) - 1) << (20 * level)
+                    for level in range(image.STOP_LEVELS))
+    mask |= (((1 << 128) - 1) ^ stop_bits) << 128
     for depth in range(image.DEPTHS):
         mask |= (((1 << 64) - 1) << 704) << (256 + 768 * depth)
     mask |= ((1 << 32) - 1) << (56 * 128 + 864)
@@ -127,24 +160,46 @@ def test_termination_file():
     # The loader reads the documented lines and refuses anything else
     with tempfile.TemporaryDirectory() as scratch:
         path = Path(scratch) / "termination.txt"
-        path.write_text("# comment\nib4 3 6 100 200 300\nuniform3 15 0 1 2 65535\n")
-        table = gen_tables.load_termination(path)
-        ok = (table[("ib4", 3)][6].tolist() == [100, 200, 300]
-              and table[("uniform3", 15)][0].tolist() == [1, 2, 65535]
-              and int(table[("ib4", 3)][5].min()) == image.DISABLED_TERMINATION
-              and int(table[("ib3", 0)].min()) == image.DISABLED_TERMINATION)
+        path.write_text("# comment\nib4 3 6 100 200 300\nuniform3 15 0 1 2 65535\n"
+                        "stop ib3 7 5 0x1ffff  # PBCH\nstop ib3 7 0 0x00005\n"
+                        "stop uniform4 0 3 0x0\n")
+        thresholds, stops = gen_tables.load_termination(path)
+        ok = (thresholds[("ib4", 3)][6].tolist() == [100, 200, 300]
+              and thresholds[("uniform3", 15)][0].tolist() == [1, 2, 65535]
+              and int(thresholds[("ib4", 3)][5].min()) == image.DISABLED_TERMINATION
+              and int(thresholds[("ib3", 0)].min()) == image.DISABLED_TERMINATION)
+        stop_ok = (stops[("ib3", 7)][5].tolist() == [1] * 17
+                   and stops[("ib3", 7)][0].tolist() == [1, 0, 1] + [0] * 14
+                   and int(stops[("ib3", 7)][1:5].sum()) == 0
+                   and sum(int(table.sum()) for table in stops.values()) == 19)
         refused = 0
         bad_lines = ("ib4 3 6 100 200", "ib5 3 6 1 2 3", "ib4 16 0 1 2 3", "ib4 0 9 1 2 3",
-                     "ib4 0 0 1 2 65536", "ib4 0 0 1 2 x", "ib4 0 0 1 2 3\nib4 0 0 1 2 3")
+                     "ib4 0 0 1 2 65536", "ib4 0 0 1 2 x", "ib4 0 0 1 2 3\nib4 0 0 1 2 3",
+                     "ib4 0 0 1 2 1_0", "ib4 0 0 -1 2 3")
         for line in bad_lines:
             path.write_text(line + "\n")
             try:
                 gen_tables.load_termination(path)
             except ValueError:
                 refused += 1
+        stop_refused = 0
+        bad_stops = ("stop ib4 0 0", "stop ib4 0 0 0x1 2", "stop ib5 0 0 0x1",
+                     "stop ib4 16 0 0x1", "stop ib4 0 6 0x1", "stop ib4 0 -1 0x1",
+                     "stop ib4 0 0 0x20000", "stop ib4 0 0 1", "stop ib4 0 0 0x",
+                     "stop ib4 0 0 0xg", "stop ib4 0 0 0x1_0", "stop ib4 0 0 17",
+                     "stop ib4 0 0 0x1\nstop ib4 0 0 0x2")
+        for line in bad_stops:
+            path.write_text(line + "\n")
+            try:
+                gen_tables.load_termination(path)
+            except ValueError:
+                stop_refused += 1
     check("termination file lines are read by family, set and class", ok)
+    check("stop lines are read by family, set and level", stop_ok)
     check("malformed termination lines are refused", refused == len(bad_lines),
           f"{refused} of {len(bad_lines)}")
+    check("malformed stop lines are refused", stop_refused == len(bad_stops),
+          f"{stop_refused} of {len(bad_stops)}")
 
 
 def test_fixed_point():
@@ -177,7 +232,7 @@ def test_committed_images():
     check("committed images equal the generator output", not stale, f"stale={stale[:4]}")
 
     problems = []
-    termination = gen_tables.load_termination()
+    termination, stops = gen_tables.load_termination()
     for kind in KINDS:
         for index in range(gen_tables.SET_COUNT):
             path = IMAGES / f"{kind}_{index:02d}.bin"
@@ -191,6 +246,8 @@ def test_committed_images():
                 problems.append(f"{path.name} thresholds")
             if not np.array_equal(table_set.termination, termination[(kind, index)]):
                 problems.append(f"{path.name} termination")
+            if not np.array_equal(table_set.stop, stops[(kind, index)]):
+                problems.append(f"{path.name} stop bits")
             if not reserved_bits_clear(data):
                 problems.append(f"{path.name} reserved bits")
     check("every image parses with sane fields", not problems, str(problems[:4]))

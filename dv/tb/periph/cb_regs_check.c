@@ -59,6 +59,9 @@ static int dump_image(const char *path)
   for (unsigned t = 1; t <= CB_IMG_THRESHOLDS; t++) {
     printf("threshold %u %u\n", t, (unsigned)cb_img_get(image, CB_IMG_THRESH_BIT(t), CB_IMG_THRESH_W));
   }
+  for (unsigned l = 0; l < CB_IMG_STOP_LEVELS; l++) {
+    for (unsigned b = 0; b < CB_IMG_STOP_BUCKETS; b++) printf("stop %u %u %u\n", l, b, cb_img_stop(image, l, b));
+  }
   for (unsigned d = 1; d <= CB_IMG_DEPTHS; d++) {
     for (unsigned a = 0; a < 8; a++) {
       for (unsigned b = 0; b < 8; b++) {
@@ -87,6 +90,9 @@ static void dump_classes(void)
   for (unsigned n = 7; n <= 9; n++) {
     for (unsigned k = 1; k <= 164; k++) printf("class %u %u %u\n", n, k, cb_code_class(n, k));
   }
+  for (unsigned k = 36; k <= 164; k++) printf("bucket %u %u\n", k, cb_stop_bucket(k));
+  for (unsigned level = 1; level <= 16; level *= 2u) printf("level %u 0 %u\n", level, cb_stop_level(level, 0u));
+  printf("level 8 1 %u\n", cb_stop_level(8u, 1u));
 }
 
 int main(int argc, char **argv)
@@ -109,6 +115,20 @@ int main(int argc, char **argv)
   printf("cb_regs_check: image layout\n");
   claim(CB_IMG_MODE_BIT, 1, field++);
   for (unsigned t = 1; t <= CB_IMG_THRESHOLDS; t++) claim(CB_IMG_THRESH_BIT(t), CB_IMG_THRESH_W, field++);
+  for (unsigned l = 0; l < CB_IMG_STOP_LEVELS; l++) {
+    for (unsigned b = 0; b < CB_IMG_STOP_BUCKETS; b++) claim(CB_IMG_STOP_BIT(l, b), 1u, field++);
+  }
+  check(CB_IMG_STOP_BIT(0u, 0u) == CB_IMG_BEAT_BITS, "stop bits do not start at beat 1");
+  check(CB_IMG_STOP_BIT(CB_IMG_STOP_LEVELS - 1u, CB_IMG_STOP_BUCKETS - 1u) < 2u * CB_IMG_BEAT_BITS - 8u,
+        "stop bits reach bits 120 to 127 of beat 1");
+  for (unsigned bit = CB_IMG_BEAT_BITS; bit < 2u * CB_IMG_BEAT_BITS; bit++) {
+    unsigned offset = bit - CB_IMG_BEAT_BITS;
+    int stop = offset < 20u * CB_IMG_STOP_LEVELS && offset % 20u < CB_IMG_STOP_BUCKETS;
+    if ((owner[bit] != 0) != stop) {
+      check(0, "beat 1 holds a bit other than a stop bit");
+      break;
+    }
+  }
   for (unsigned d = 1; d <= CB_IMG_DEPTHS; d++) {
     for (unsigned a = 0; a < 8; a++) {
       for (unsigned b = 0; b < 8; b++) {
@@ -155,6 +175,23 @@ int main(int argc, char **argv)
   check(cb_img_get(image, CB_IMG_TAIL_BIT + 90u, 6u) == 0x2Au, "metric M_2[7] not at tail bit 90");
   cb_img_put(image, CB_IMG_METRIC_BIT(2u, 7u), CB_IMG_METRIC_W, 0u);
   check(cb_img_get(image, CB_IMG_TAIL_BIT + 90u, 6u) == 0u, "metric field not cleared");
+
+  /* Stop bits by byte and bit */
+  printf("cb_regs_check: stop bits\n");
+  memset(image, 0, sizeof image);
+  cb_img_set_stop(image, 3u, 16u, 1u);
+  check(image[16u + 9u] == 0x10u && CB_IMG_STOP_BYTE(3u, 16u) == 25u && CB_IMG_STOP_SHIFT(3u, 16u) == 4u,
+        "stop bit S[3][16] not at byte 25 bit 4");
+  check(cb_img_stop(image, 3u, 16u) == 1u && cb_img_stop(image, 3u, 15u) == 0u, "stop bit read back");
+  cb_img_set_stop(image, 5u, 0u, 1u);
+  check(image[16u + 12u] == 0x10u, "stop bit S[5][0] not at byte 28 bit 4");
+  cb_img_set_stop(image, 3u, 16u, 0u);
+  check(image[16u + 9u] == 0u, "stop bit not cleared");
+  check(cb_stop_level(1u, 0u) == 0u && cb_stop_level(16u, 0u) == 4u && cb_stop_level(8u, 1u) == 5u,
+        "level index of AL 1, AL 16 or PBCH");
+  check(cb_stop_bucket(36u) == 0u && cb_stop_bucket(43u) == 0u && cb_stop_bucket(44u) == 1u &&
+            cb_stop_bucket(56u) == 2u && cb_stop_bucket(164u) == 16u,
+        "K buckets at their edges");
 
   /* Code classes at the range edges */
   printf("cb_regs_check: code classes\n");

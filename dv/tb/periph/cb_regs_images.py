@@ -26,6 +26,8 @@ def expected_fields(data):
     table_set = image.parse(data)
     lines = [f"mode {int(table_set.three_bit)}"]
     lines += [f"threshold {t + 1} {value}" for t, value in enumerate(table_set.thresholds)]
+    lines += [f"stop {level} {bucket} {table_set.stop[level, bucket]}"
+              for level in range(image.STOP_LEVELS) for bucket in range(image.STOP_BUCKETS)]
     for depth in range(1, image.DEPTHS + 1):
         for a in range(8):
             for b in range(8):
@@ -50,14 +52,31 @@ def main():
 
     errors = 0
 
-    # Compare the code class over every K of every N
-    print("cb_regs_images: code classes", flush=True)
+    # Compare the code class over every K of every N, and the stop bit indices
+    print("cb_regs_images: code classes, levels and K buckets", flush=True)
+    counts = {"class": 0, "bucket": 0, "level": 0}
     for line in run(args.binary, "--classes"):
-        _, n, k, value = line.split()
-        want = image.code_class(int(n), int(k))
-        if int(value) != want:
-            print(f"cb_regs_images: error: class of n {n}, K {k} is {value}, expected {want}")
+        kind, *fields = line.split()
+        if kind == "class":
+            n, k, value = (int(text) for text in fields)
+            want = image.code_class(n, k)
+        elif kind == "bucket":
+            k, value = (int(text) for text in fields)
+            want = image.stop_bucket(k)
+        elif kind == "level":
+            level, pbch, value = (int(text) for text in fields)
+            want = image.stop_level(level, bool(pbch))
+        else:
+            print(f"cb_regs_images: error: unparsed line {line}")
             errors += 1
+            continue
+        counts[kind] += 1
+        if value != want:
+            print(f"cb_regs_images: error: {line}, expected {want}")
+            errors += 1
+    if counts != {"class": 3 * 164, "bucket": 129, "level": 6}:
+        print(f"cb_regs_images: error: index lines {counts}")
+        errors += 1
 
     # Compare every field of every committed image
     paths = sorted(args.images.glob("*.bin"))
