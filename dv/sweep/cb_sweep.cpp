@@ -8,6 +8,7 @@
 #include <cstring>
 #include <fstream>
 #include <functional>
+#include <limits>
 #include <map>
 #include <mutex>
 #include <sstream>
@@ -53,12 +54,10 @@ struct Options {
   int list_size = 8;
   int rnti_count = 4;
   bool use_float = false;
-  bool noise_only = false;
-  double margin = 1.0;
-  double quantile = 1.0;
   std::string output;
   bool pbch = false;
-  bool set_floor = false;
+  double scale_db = 0.0;
+  std::vector<double> scales;
   std::vector<Point> points;
   std::vector<int> lists;
 };
@@ -66,11 +65,11 @@ struct Options {
 [[noreturn]] void usage(const std::string &problem) {
   std::fprintf(stderr, "cb_sweep: %s\n", problem.c_str());
   std::fprintf(stderr,
-               "usage: cb_sweep frames|accuracy|noise|calibrate|study [--al L,..] [--a A,..] [--pbch]\n"
-               "  [--mode 4,3] [--family ib|uniform] [--snr a:b:step | --snr x,y,..]\n"
-               "  [--frames n] [--seed s] [--threads t] [--list l] [--rntis r] [--float]\n"
-               "  [--margin m] [--images dir] [--output file] [--point AL/A/SNRs ..]\n"
-               "  [--set-floor]\n");
+               "usage: cb_sweep frames|accuracy|noise|calibrate|study|split [--al L,..] [--a A,..]\n"
+               "  [--pbch] [--mode 4,3] [--family ib|uniform] [--snr a:b:step | --snr x,y,..]\n"
+               "  [--frames n] [--seed s] [--threads t] [--list l] [--lists l,..] [--rntis r]\n"
+               "  [--float] [--images dir] [--output file] [--point AL/A/SNRs ..]\n"
+               "  [--scale-db d] [--scales d,..]\n");
   std::exit(2);
 }
 
@@ -126,12 +125,13 @@ Options parse(int argc, char **argv) {
     else if (name == "--lists") options.lists = int_list(value());
     else if (name == "--rntis") options.rnti_count = std::stoi(value());
     else if (name == "--float") options.use_float = true;
-    else if (name == "--noise-only") options.noise_only = true;
-    else if (name == "--margin") options.margin = std::stod(value());
-    else if (name == "--quantile") options.quantile = std::stod(value());
     else if (name == "--output") options.output = value();
     else if (name == "--pbch") options.pbch = true;
-    else if (name == "--set-floor") options.set_floor = true;
+    else if (name == "--scale-db") options.scale_db = std::stod(value());
+    else if (name == "--scales") {
+      options.scales.clear();
+      for (const std::string &part : split(value(), ',')) options.scales.push_back(std::stod(part));
+    }
     else if (name == "--point") {
       std::vector<std::string> fields = split(value(), '/');
       if (fields.size() != 3) usage("--point takes AL/A/SNRs, A being pbch for PBCH");
@@ -149,6 +149,7 @@ Options parse(int argc, char **argv) {
   if (options.list_size != 2 && options.list_size != 4 && options.list_size != 8)
     usage("list size must be 2, 4 or 8");
   if (options.threads <= 0) options.threads = std::max(1u, std::thread::hardware_concurrency());
+  if (options.scales.empty()) options.scales.push_back(options.scale_db);
   return options;
 }
 
@@ -223,6 +224,17 @@ cbm_result_t decode_model(const sweep::Code &code, const Options &options,
   return result;
 }
 
+cb_float_result decode_float_values(const sweep::Code &code, const Options &options,
+                                    const std::vector<double> &values) {
+  cb_float_code float_code{code.model.n_log2, code.model.k, code.a_len, code.pbch ? 1 : 0,
+                           code.model.frozen.data(), code.interleaver.data()};
+  cb_float_options float_options{options.list_size, 0};
+  cb_float_result result;
+  cb_float_decode(&float_code, &float_options, values.data(), kRntiList, options.rnti_count,
+                  &result);
+  return result;
+}
+
 cb_float_result decode_float(const sweep::Code &code, const Options &options,
                              const std::vector<double> &llrs) {
   cb_float_code float_code{code.model.n_log2, code.model.k, code.a_len, code.pbch ? 1 : 0,
@@ -233,6 +245,11 @@ cb_float_result decode_float(const sweep::Code &code, const Options &options,
   cb_float_decode(&float_code, &float_options, values.data(), kRntiList, options.rnti_count,
                   &result);
   return result;
+}
+
+// A pair stopped by its stop bit, which the model reports with no leaf decoded
+bool is_stopped(const cbm_result_t &result) {
+  return result.status == CBM_STATUS_EARLY_TERM && result.leaves == 0;
 }
 
 bool model_correct(const cbm_result_t &result, const std::vector<uint8_t> &payload, int rnti) {
@@ -284,9 +301,25 @@ int run_frames(const Options &options) {
   return 0;
 }
 
+// Decoders of an accuracy run: float, then each family with termination on and off
+struct Decoder {
+  std::string name;
+  size_t family = 0;
+  bool open = false;
+};
+
 int run_accuracy(const Options &options) {
   std::vector<sweep::Family> families = load_all(options);
   if (options.snr.size() < 2 && options.points.empty()) usage("accuracy needs an SNR range");
+  std::vector<std::vector<uint8_t>> open(families.size());
+  for (size_t f = 0; f < families.size(); f++) open[f] = sweep::open_images(families[f].images);
+  std::vector<Decoder> decoders = {{"float", 0, false}};
+  for (size_t f = 0; f < families.size(); f++) {
+    decoders.push_back({families[f].name, f, false});
+    decoders.push_back({families[f].name + "-off", f, true});
+  }
+  double factor = sweep::llr_factor(options.scale_db);
+
   bool all_met = true;
   std::vector<Point> points = options.points;
   if (points.empty())
@@ -294,100 +327,160 @@ int run_accuracy(const Options &options) {
       for (int a_len : options.sizes) points.push_back({al, a_len, options.snr});
 
   for (const Point &config : points) {
-    {
-      int al = config.al;
-      int a_len = config.a_len;
-      Options local = options;
-      local.snr = config.snr;
-      sweep::Code code;
-      if (!code_for(options, al, a_len, code, config.pbch)) continue;
-      std::printf("accuracy: %s, L=%d, %ld frames per point, seed %llu\n", config_name(code).c_str(),
-                  options.list_size, options.frames, static_cast<unsigned long long>(options.seed));
-      std::printf("  Es/N0 dB   float");
-      for (const sweep::Family &family : families) std::printf("  %9s", family.name.c_str());
-      std::printf("\n");
-      std::fflush(stdout);
+    int al = config.al;
+    int a_len = config.a_len;
+    sweep::Code code;
+    if (!code_for(options, al, a_len, code, config.pbch)) continue;
+    std::printf("accuracy: %s, L=%d, %ld frames per point, seed %llu, LLR scale %+.1f dB, "
+                "%d threads\n",
+                config_name(code).c_str(), options.list_size, options.frames,
+                static_cast<unsigned long long>(options.seed), options.scale_db, options.threads);
+    std::printf("  Es/N0 dB");
+    for (const Decoder &decoder : decoders) std::printf("  %9s", decoder.name.c_str());
+    std::printf("  stopped\n");
+    std::fflush(stdout);
 
-      // Sweep up until every decoder is below half the target. A decoder is left out
-      // once it is below a quarter of the target, to save time at high SNR.
-      std::vector<double> snr_done;
-      std::vector<bool> active(families.size() + 1, true);
-      std::vector<std::vector<double>> bler(families.size() + 1);
-      for (size_t point = 0; point < local.snr.size(); point++) {
-        double snr = local.snr[point];
-        std::vector<std::atomic<long>> errors(families.size() + 1);
-        for (auto &count : errors) count = 0;
-        parallel(options.frames, options.threads, [&](long frame) {
-          sweep::Random random(sweep::mix_seed(options.seed, 1000 * al + a_len,
-                                               static_cast<uint64_t>(std::llround(snr * 1000) + 100000),
-                                               frame));
-          std::vector<uint8_t> payload = random_payload(code, random);
-          int rnti = static_cast<int>(random.next() % options.rnti_count);
-          std::vector<double> llrs = sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]),
-                                                      snr, random);
-          int expected = code.pbch ? CBM_RNTI_NONE : rnti;
-          if (active[0] &&
-              !float_correct(decode_float(code, options, llrs), payload, code.pbch ? 0 : rnti))
-            errors[0]++;
-          std::vector<int8_t> quantized = sweep::to_int8(llrs);
-          for (size_t f = 0; f < families.size(); f++) {
-            if (!active[f + 1]) continue;
-            cbm_result_t result = decode_model(code, options, quantized, families[f].images.data(),
-                                               families[f].boundary);
-            if (!model_correct(result, payload, expected)) errors[f + 1]++;
-          }
-        });
-
-        snr_done.push_back(snr);
-        bool below = true;
-        std::printf("  %8.2f", snr);
-        for (size_t d = 0; d < errors.size(); d++) {
-          if (!active[d]) {
-            bler[d].push_back(-1.0);
-            std::printf("  %9s", "-");
-            continue;
-          }
-          double rate = static_cast<double>(errors[d]) / options.frames;
-          bler[d].push_back(rate);
-          below = below && rate < kBlerTarget / 2;
-          std::printf("  %9.5f", rate);
-          bool reached = std::any_of(bler[d].begin(), bler[d].end(),
-                                     [](double value) { return value >= kBlerTarget; });
-          if (reached && rate < kBlerTarget / 4) active[d] = false;
+    // Sweep up until every decoder is below half the target. A decoder is left out
+    // once it is below a quarter of the target, to save time at high SNR.
+    size_t count = decoders.size();
+    std::vector<double> snr_done;
+    std::vector<bool> active(count, true);
+    std::vector<std::vector<double>> bler(count);
+    for (double snr : config.snr) {
+      std::vector<std::atomic<long>> errors(count);
+      for (auto &value : errors) value = 0;
+      std::atomic<long> stopped{0};
+      parallel(options.frames, options.threads, [&](long frame) {
+        sweep::Random random(sweep::mix_seed(options.seed, 1000 * al + a_len,
+                                             static_cast<uint64_t>(std::llround(snr * 1000) + 100000),
+                                             frame));
+        std::vector<uint8_t> payload = random_payload(code, random);
+        int rnti = static_cast<int>(random.next() % options.rnti_count);
+        std::vector<double> llrs =
+            sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random);
+        int expected = code.pbch ? CBM_RNTI_NONE : rnti;
+        if (active[0] &&
+            !float_correct(decode_float(code, options, llrs), payload, code.pbch ? 0 : rnti))
+          errors[0]++;
+        std::vector<int8_t> quantized = sweep::to_int8(llrs, factor);
+        for (size_t d = 1; d < count; d++) {
+          if (!active[d]) continue;
+          const Decoder &decoder = decoders[d];
+          const uint8_t *images =
+              decoder.open ? open[decoder.family].data() : families[decoder.family].images.data();
+          cbm_result_t result =
+              decode_model(code, options, quantized, images, families[decoder.family].boundary);
+          if (!model_correct(result, payload, expected)) errors[d]++;
+          if (is_stopped(result)) stopped++;
         }
-        std::printf("\n");
-        std::fflush(stdout);
-        if (below) break;
-      }
+      });
 
-      // Gaps at 1% block error
-      double reference = 0;
-      if (!crossing(snr_done, bler[0], reference)) {
-        std::printf("  float: 1%% BLER not bracketed by the SNR range: MISSED\n");
+      snr_done.push_back(snr);
+      bool below = true;
+      std::printf("  %8.2f", snr);
+      for (size_t d = 0; d < count; d++) {
+        if (!active[d]) {
+          bler[d].push_back(-1.0);
+          std::printf("  %9s", "-");
+          continue;
+        }
+        double rate = static_cast<double>(errors[d]) / options.frames;
+        bler[d].push_back(rate);
+        below = below && rate < kBlerTarget / 2;
+        std::printf("  %9.5f", rate);
+        bool reached = std::any_of(bler[d].begin(), bler[d].end(),
+                                   [](double value) { return value >= kBlerTarget; });
+        if (reached && rate < kBlerTarget / 4) active[d] = false;
+      }
+      std::printf("  %7ld\n", stopped.load());
+      std::fflush(stdout);
+      if (below) break;
+    }
+
+    // Gaps at 1% block error, termination on and off
+    double reference = 0;
+    if (!crossing(snr_done, bler[0], reference)) {
+      std::printf("  float: 1%% BLER not bracketed by the SNR range: MISSED\n");
+      all_met = false;
+      continue;
+    }
+    std::printf("  float: 1%% BLER at %.2f dB\n", reference);
+    for (size_t f = 0; f < families.size(); f++) {
+      double target = families[f].three_bit ? kGapTarget3 : kGapTarget4;
+      double on = 0, off = 0;
+      bool on_found = crossing(snr_done, bler[1 + 2 * f], on);
+      bool off_found = crossing(snr_done, bler[2 + 2 * f], off);
+      char off_text[64] = "off not bracketed";
+      if (off_found) std::snprintf(off_text, sizeof(off_text), "off %.2f dB", off - reference);
+      if (!on_found) {
+        std::printf("  %s: 1%% BLER not bracketed by the SNR range (%s): MISSED\n",
+                    families[f].name.c_str(), off_text);
         all_met = false;
         continue;
       }
-      std::printf("  float: 1%% BLER at %.2f dB\n", reference);
-      for (size_t f = 0; f < families.size(); f++) {
-        double target = families[f].three_bit ? kGapTarget3 : kGapTarget4;
-        double point = 0;
-        if (!crossing(snr_done, bler[f + 1], point)) {
-          std::printf("  %s: 1%% BLER not bracketed by the SNR range: MISSED\n",
-                      families[f].name.c_str());
-          all_met = false;
-          continue;
-        }
-        bool met = point - reference <= target;
-        all_met = all_met && met;
-        std::printf("  %s: 1%% BLER at %.2f dB, gap %.2f dB, target %.1f dB: %s\n",
-                    families[f].name.c_str(), point, point - reference, target,
-                    met ? "met" : "MISSED");
-      }
-      std::fflush(stdout);
+      bool met = on - reference <= target;
+      all_met = all_met && met;
+      std::printf("  %s: 1%% BLER at %.2f dB, gap on %.2f dB, %s, target %.1f dB: %s\n",
+                  families[f].name.c_str(), on, on - reference, off_text, target,
+                  met ? "met" : "MISSED");
     }
+    std::fflush(stdout);
   }
   std::printf("accuracy: %s\n", all_met ? "all targets met" : "target MISSED");
   return all_met ? 0 : 1;
+}
+
+// Upper tail P(X >= x) of a binomial(n, p), by the pmf recursion from k = 0
+double binomial_upper(long x, long n, double p) {
+  if (x <= 0) return 1.0;
+  double pmf = 1.0;
+  for (long k = 0; k < n; k++) pmf *= 1.0 - p;
+  double below = 0.0;
+  for (long k = 0; k < x; k++) {
+    below += pmf;
+    pmf = pmf * (n - k) / (k + 1) * p / (1.0 - p);
+  }
+  return std::max(0.0, 1.0 - below);
+}
+
+// Clopper-Pearson 95% range of p given x of n, by bisection
+void binomial_range(long x, long n, double &low, double &high) {
+  low = 0.0;
+  high = 1.0;
+  if (x > 0) {
+    double a = 0.0, b = 1.0;
+    for (int step = 0; step < 200; step++) {
+      double middle = (a + b) / 2;
+      if (binomial_upper(x, n, middle) < 0.025) a = middle; else b = middle;
+    }
+    low = (a + b) / 2;
+  }
+  if (x < n) {
+    double a = 0.0, b = 1.0;
+    for (int step = 0; step < 200; step++) {
+      double middle = (a + b) / 2;
+      if (1.0 - binomial_upper(x + 1, n, middle) > 0.025) a = middle; else b = middle;
+    }
+    high = (a + b) / 2;
+  }
+}
+
+// Ratio of two counts on equal frame counts with its 95% range. Given the sum n, the first
+// count is binomial with p = r / (1 + r), so the exact range of p maps onto r.
+std::string ratio_text(long model, long reference) {
+  long n = model + reference;
+  if (n == 0) return "n/a (no alarms)";
+  double low = 0, high = 1;
+  binomial_range(model, n, low, high);
+  char text[96];
+  std::string point = reference ? std::to_string(static_cast<double>(model) / reference).substr(0, 4)
+                                : std::string("inf");
+  if (high >= 1.0)
+    std::snprintf(text, sizeof(text), "%s (95%% range %.2f to inf)", point.c_str(), low / (1 - low));
+  else
+    std::snprintf(text, sizeof(text), "%s (95%% range %.2f to %.2f)", point.c_str(),
+                  low / (1 - low), high / (1 - high));
+  return text;
 }
 
 // Outcome of one noise-only decode for one family
@@ -412,7 +505,10 @@ int run_noise(const Options &options) {
   std::vector<sweep::Family> families = load_all(options);
   if (options.snr.empty() && options.points.empty()) usage("noise needs SNR points");
   size_t family_count = families.size();
+  double factor = sweep::llr_factor(options.scale_db);
   bool all_met = true;
+  long all_float_alarms = 0, all_frames = 0;
+  std::vector<long> model_alarms(family_count, 0);
   std::vector<Point> points = options.points;
   if (points.empty())
     for (int al : options.levels)
@@ -433,9 +529,10 @@ int run_noise(const Options &options) {
       snr_text += value;
     }
     std::printf("noise: %s class %d, L=%d, %d RNTIs, %ld noise-only frames at Es/N0 %s dB, "
-                "seed %llu, %d threads\n",
+                "LLR scale %+.1f dB, seed %llu, %d threads\n",
                 config_name(code).c_str(), code_class, options.list_size, options.rnti_count, total,
-                snr_text.c_str(), static_cast<unsigned long long>(options.seed), options.threads);
+                snr_text.c_str(), options.scale_db, static_cast<unsigned long long>(options.seed),
+                options.threads);
     std::printf("  full decode estimate %d cycles, checkpoints at %d/%d/%d\n", estimate.full,
                 estimate.checkpoint[0], estimate.checkpoint[1], estimate.checkpoint[2]);
     std::fflush(stdout);
@@ -449,7 +546,7 @@ int run_noise(const Options &options) {
                                            static_cast<uint64_t>(index % config.snr.size()),
                                            index / config.snr.size()));
       std::vector<double> llrs = sweep::noise_llrs(code.model.e, snr, random);
-      std::vector<int8_t> quantized = sweep::to_int8(llrs);
+      std::vector<int8_t> quantized = sweep::to_int8(llrs, factor);
       for (size_t f = 0; f < family_count; f++) {
         cbm_result_t result = decode_model(code, options, quantized, families[f].images.data(),
                                            families[f].boundary);
@@ -470,16 +567,24 @@ int run_noise(const Options &options) {
 
     long float_alarms = 0;
     for (uint8_t alarm : float_alarm) float_alarms += alarm;
+    all_float_alarms += float_alarms;
+    all_frames += total;
     if (options.use_float)
       std::printf("  float: %ld false alarms in %ld (%.2e)\n", float_alarms, total,
                   static_cast<double>(float_alarms) / total);
 
     for (size_t f = 0; f < family_count; f++) {
-      long cycles = 0, alarms = 0, failed_stops = 0;
+      long cycles = 0, alarms = 0, failed_stops = 0, stopped = 0;
       long reached[3] = {0, 0, 0}, stops[3] = {0, 0, 0};
+      std::vector<long> set_stops(cbm::kNumSets, 0);
       std::vector<int> metrics[3];
       for (long index = 0; index < total; index++) {
         const NoiseOutcome &outcome = outcomes[index * family_count + f];
+        if (outcome.status == CBM_STATUS_EARLY_TERM && outcome.leaves == 0) {
+          stopped++;
+          set_stops[outcome.set]++;
+          continue;
+        }
         cycles += sweep::cycles_at(estimate, outcome.leaves);
         alarms += outcome.status == CBM_STATUS_OK ? 1 : 0;
         int last = -1;
@@ -502,10 +607,15 @@ int run_noise(const Options &options) {
       std::printf("  %s: mean cycles %.1f%% of a full decode, target %.0f%%: %s\n",
                   families[f].name.c_str(), 100.0 * share, 100.0 * kShareTarget,
                   met ? "met" : "MISSED");
+      std::string by_set;
+      for (int set = 0; set < cbm::kNumSets; set++)
+        if (set_stops[set]) by_set += " " + std::to_string(set) + ":" + std::to_string(set_stops[set]);
+      std::printf("  %s: stopped before decoding %ld (0 cycles, by set%s)\n",
+                  families[f].name.c_str(), stopped, by_set.empty() ? " none" : by_set.c_str());
       std::printf("  %s: stops at checkpoints %ld/%ld/%ld, on failed CRC bits %ld, "
                   "full decodes %ld\n",
                   families[f].name.c_str(), stops[0], stops[1], stops[2], failed_stops,
-                  total - stops[0] - stops[1] - stops[2] - failed_stops);
+                  total - stopped - stops[0] - stops[1] - stops[2] - failed_stops);
       for (int k = 0; k < 3; k++)
         std::printf("  %s: checkpoint %d reached by %ld, best metric 10/50/90%% %s\n",
                     families[f].name.c_str(), k + 1, reached[k], percentiles(metrics[k]).c_str());
@@ -513,16 +623,28 @@ int run_noise(const Options &options) {
       std::printf("  %s: %ld false alarms in %ld (%.2e)", families[f].name.c_str(), alarms, total,
                   static_cast<double>(alarms) / total);
       if (options.use_float) {
-        bool alarm_met = alarms <= kFalseAlarmRatio * float_alarms;
+        bool alarm_met = 2 * alarms <= 3 * float_alarms;
         all_met = all_met && alarm_met;
         std::printf(", float %ld, ratio %s, target at most %.1f x float: %s", float_alarms,
-                    float_alarms ? std::to_string(static_cast<double>(alarms) / float_alarms).substr(0, 4).c_str()
-                                 : "n/a",
-                    kFalseAlarmRatio, alarm_met ? "met" : "MISSED");
+                    ratio_text(alarms, float_alarms).c_str(), kFalseAlarmRatio,
+                    alarm_met ? "met" : "MISSED");
+        model_alarms[f] += alarms;
       }
       std::printf("\n");
     }
     std::fflush(stdout);
+  }
+  if (options.use_float) {
+    std::printf("noise: false alarms over every code, %ld noise-only frames a decoder\n",
+                all_frames);
+    std::printf("  float: %ld\n", all_float_alarms);
+    for (size_t f = 0; f < family_count; f++) {
+      bool alarm_met = 2 * model_alarms[f] <= 3 * all_float_alarms;
+      std::printf("  %s: %ld, ratio %s, target at most %.1f x float: %s\n",
+                  families[f].name.c_str(), model_alarms[f],
+                  ratio_text(model_alarms[f], all_float_alarms).c_str(), kFalseAlarmRatio,
+                  alarm_met ? "met" : "MISSED");
+    }
   }
   std::printf("noise: %s\n", all_met ? "all targets met" : "target MISSED");
   return all_met ? 0 : 1;
@@ -556,13 +678,7 @@ int run_study(const Options &options) {
   std::vector<sweep::Family> families = load_all(options);
   size_t family_count = families.size();
   std::vector<std::vector<uint8_t>> open_images(family_count);
-  for (size_t f = 0; f < family_count; f++) {
-    open_images[f] = families[f].images;
-    for (int s = 0; s < cbm::kNumSets; s++)
-      for (int c = 0; c < cbm::kNumClasses; c++)
-        for (int k = 0; k < 3; k++)
-          sweep::set_termination(&open_images[f][s * cbm::kImageBytes], c, k, kDisabled);
-  }
+  for (size_t f = 0; f < family_count; f++) open_images[f] = sweep::open_images(families[f].images);
 
   for (const Point &config : options.points) {
     sweep::Code code;
@@ -714,197 +830,504 @@ int run_study(const Options &options) {
   return 0;
 }
 
-// Outcome of one calibration frame for one family
-struct Outcome {
-  bool correct = false;
+// Channel indices of one candidate as the model forms them, with the chosen set
+struct Channel {
   int set = 0;
-  int metric[3] = {-1, -1, -1};
+  std::vector<int> value;
+  std::vector<uint8_t> index;
 };
+
+Channel channel_of(const sweep::Code &code, const std::vector<int8_t> &llrs,
+                   const sweep::Family &family, const std::vector<cbm::TableSet> &sets) {
+  Channel channel;
+  channel.set = cbm::choose_set(llrs.data(), code.model.e, family.boundary);
+  channel.value = cbm::rate_recover(code.model, llrs.data());
+  for (int value : channel.value)
+    channel.index.push_back(static_cast<uint8_t>(cbm::quantize(sets[channel.set], value)));
+  return channel;
+}
+
+// Loss split at one code: float CA-SCL on the exact LLRs, on the dequantized channel indices
+// and the LUT decoder, with termination off and on
+int run_split(const Options &options) {
+  if (options.points.empty()) usage("split needs --point");
+  std::vector<sweep::Family> families = load_all(options);
+  size_t family_count = families.size();
+  double factor = sweep::llr_factor(options.scale_db);
+  std::vector<std::vector<cbm::TableSet>> sets(family_count,
+                                               std::vector<cbm::TableSet>(cbm::kNumSets));
+  std::vector<std::vector<uint8_t>> open(family_count);
+  for (size_t f = 0; f < family_count; f++) {
+    open[f] = sweep::open_images(families[f].images);
+    for (int set = 0; set < cbm::kNumSets; set++)
+      cbm::parse_image(&families[f].images[set * cbm::kImageBytes], sets[f][set]);
+  }
+  bool all_found = true;
+
+  for (const Point &config : options.points) {
+    sweep::Code code;
+    if (!code_for(options, config.al, config.a_len, code, config.pbch)) continue;
+    std::printf("split: %s, L=%d, %ld frames per point, LLR scale %+.1f dB, seed %llu, "
+                "%d threads\n",
+                config_name(code).c_str(), options.list_size, options.frames, options.scale_db,
+                static_cast<unsigned long long>(options.seed), options.threads);
+    auto frame_random = [&](double snr, long frame) {
+      return sweep::Random(sweep::mix_seed(options.seed ^ 0x73706C6974ull,
+                                           1000 * config.al + code.a_len + (code.pbch ? 500 : 0),
+                                           static_cast<uint64_t>(std::llround(snr * 1000) + 100000),
+                                           frame));
+    };
+
+    // Representative LLR of each index: log of the counts of d-domain values whose sign
+    // agrees and disagrees with the code bit, over every frame of the run
+    size_t cells = family_count * cbm::kNumSets * 8;
+    std::vector<std::atomic<long>> agree(cells), disagree(cells);
+    for (size_t i = 0; i < cells; i++) agree[i] = disagree[i] = 0;
+    for (double snr : config.snr) {
+      parallel(options.frames, options.threads, [&](long frame) {
+        sweep::Random random = frame_random(snr, frame);
+        std::vector<uint8_t> payload = random_payload(code, random);
+        int rnti = static_cast<int>(random.next() % options.rnti_count);
+        std::vector<uint8_t> word = sweep::codeword(code, payload, kRntiList[rnti]);
+        std::vector<int8_t> llrs =
+            sweep::to_int8(sweep::qpsk_llrs(sweep::rate_match(code, word), snr, random), factor);
+        for (size_t f = 0; f < family_count; f++) {
+          Channel channel = channel_of(code, llrs, families[f], sets[f]);
+          for (int i = 0; i < code.model.n; i++) {
+            if (channel.value[i] == cbm::kShortenedValue) continue;
+            size_t cell = (f * cbm::kNumSets + channel.set) * 8 + (channel.index[i] & 7);
+            if ((channel.index[i] >> 3) == word[i]) agree[cell]++; else disagree[cell]++;
+          }
+        }
+      });
+    }
+    std::vector<double> represent(cells, 0.0);
+    for (size_t f = 0; f < family_count; f++) {
+      std::printf("  %s representative LLRs of magnitudes 0 to 7 by set\n", families[f].name.c_str());
+      for (int set = 0; set < cbm::kNumSets; set++) {
+        long total = 0;
+        std::string text;
+        for (int m = 0; m < 8; m++) {
+          size_t cell = (f * cbm::kNumSets + set) * 8 + m;
+          total += agree[cell] + disagree[cell];
+          represent[cell] = std::log((agree[cell] + 0.5) / (disagree[cell] + 0.5));
+          char value[16];
+          std::snprintf(value, sizeof(value), " %6.2f", represent[cell]);
+          text += agree[cell] + disagree[cell] ? value : "      -";
+        }
+        if (total) std::printf("  %3d%s\n", set, text.c_str());
+      }
+    }
+
+    // Decoders: float, then per family dequantized float, LUT off and LUT on
+    std::vector<std::string> names = {"float"};
+    for (const sweep::Family &family : families) {
+      names.push_back(family.name + "-deq");
+      names.push_back(family.name + "-off");
+      names.push_back(family.name);
+    }
+    size_t count = names.size();
+    std::printf("  Es/N0 dB");
+    for (const std::string &name : names) std::printf("  %9s", name.c_str());
+    std::printf("\n");
+    std::vector<std::vector<double>> bler(count);
+    for (double snr : config.snr) {
+      std::vector<std::atomic<long>> errors(count);
+      for (auto &value : errors) value = 0;
+      parallel(options.frames, options.threads, [&](long frame) {
+        sweep::Random random = frame_random(snr, frame);
+        std::vector<uint8_t> payload = random_payload(code, random);
+        int rnti = static_cast<int>(random.next() % options.rnti_count);
+        std::vector<uint8_t> word = sweep::codeword(code, payload, kRntiList[rnti]);
+        std::vector<double> exact = sweep::qpsk_llrs(sweep::rate_match(code, word), snr, random);
+        std::vector<int8_t> llrs = sweep::to_int8(exact, factor);
+        int expected = code.pbch ? CBM_RNTI_NONE : rnti;
+        int float_rnti = code.pbch ? 0 : rnti;
+        if (!float_correct(decode_float(code, options, exact), payload, float_rnti)) errors[0]++;
+        for (size_t f = 0; f < family_count; f++) {
+          Channel channel = channel_of(code, llrs, families[f], sets[f]);
+          std::vector<double> values(code.model.n);
+          for (int i = 0; i < code.model.n; i++) {
+            size_t cell = (f * cbm::kNumSets + channel.set) * 8 + (channel.index[i] & 7);
+            double magnitude = channel.value[i] == cbm::kShortenedValue
+                                   ? std::numeric_limits<double>::infinity()
+                                   : represent[cell];
+            values[i] = (channel.index[i] >> 3) ? -magnitude : magnitude;
+          }
+          if (!float_correct(decode_float_values(code, options, values), payload, float_rnti))
+            errors[1 + 3 * f]++;
+          cbm_result_t off = decode_model(code, options, llrs, open[f].data(), families[f].boundary);
+          if (!model_correct(off, payload, expected)) errors[2 + 3 * f]++;
+          cbm_result_t on = decode_model(code, options, llrs, families[f].images.data(),
+                                         families[f].boundary);
+          if (!model_correct(on, payload, expected)) errors[3 + 3 * f]++;
+        }
+      });
+      std::printf("  %8.2f", snr);
+      for (size_t d = 0; d < count; d++) {
+        bler[d].push_back(static_cast<double>(errors[d]) / options.frames);
+        std::printf("  %9.5f", bler[d].back());
+      }
+      std::printf("\n");
+      std::fflush(stdout);
+    }
+
+    // 1% points and the split of each family's gap
+    std::vector<double> point(count, 0.0);
+    std::vector<bool> found(count, false);
+    for (size_t d = 0; d < count; d++) {
+      found[d] = crossing(config.snr, bler[d], point[d]);
+      all_found = all_found && found[d];
+      if (found[d])
+        std::printf("  %s: 1%% BLER at %.2f dB\n", names[d].c_str(), point[d]);
+      else
+        std::printf("  %s: 1%% BLER not bracketed by the SNR range\n", names[d].c_str());
+    }
+    for (size_t f = 0; f < family_count; f++) {
+      size_t deq = 1 + 3 * f, off = 2 + 3 * f, on = 3 + 3 * f;
+      if (!found[0] || !found[deq] || !found[off] || !found[on]) continue;
+      std::printf("  %s: gap %.2f dB = quantizer loss %.2f dB + table loss %.2f dB, "
+                  "termination adds %.2f dB\n",
+                  families[f].name.c_str(), point[off] - point[0], point[deq] - point[0],
+                  point[off] - point[deq], point[on] - point[off]);
+    }
+    std::fflush(stdout);
+  }
+  return all_found ? 0 : 1;
+}
+
+// One correct calibration decode with every stop off
+struct Sample {
+  int set;
+  int metric[3];
+};
+
+// Correct decodes of one code, list and LLR scale at and above its 1% point, by family
+struct Run {
+  int code_class = -1;
+  int level_index = 0;
+  int bucket = 0;
+  int list_size = 0;
+  double scale_db = 0;
+  std::string name;
+  std::vector<std::vector<Sample>> samples;
+  std::vector<int> top_set;
+};
+
+// Decode the frames of one run at every SNR point until the sets run out at the top, and
+// keep the correct decodes from the family's own 1% point up
+void calibration_run(const Options &options, const std::vector<sweep::Family> &families,
+                     const std::vector<std::vector<uint8_t>> &open, const sweep::Code &code,
+                     const Point &config, Run &run) {
+  size_t family_count = families.size();
+  Options local = options;
+  local.list_size = run.list_size;
+  double factor = sweep::llr_factor(run.scale_db);
+  std::printf("  Es/N0 dB");
+  for (const sweep::Family &family : families) std::printf("  %9s", family.name.c_str());
+  std::printf("  sets\n");
+  std::fflush(stdout);
+
+  struct Outcome {
+    bool correct = false;
+    Sample sample{0, {-1, -1, -1}};
+  };
+  std::vector<std::vector<Outcome>> outcomes;
+  std::vector<std::vector<long>> errors;
+  run.top_set.assign(family_count, -1);
+  for (double snr : config.snr) {
+    std::vector<Outcome> results(options.frames * family_count);
+    parallel(options.frames, options.threads, [&](long frame) {
+      sweep::Random random(sweep::mix_seed(
+          options.seed ^ 0x63616C6962ull, 1000 * config.al + code.a_len + (code.pbch ? 500 : 0),
+          static_cast<uint64_t>(std::llround(snr * 1000) + 100000), frame));
+      std::vector<uint8_t> payload = random_payload(code, random);
+      int rnti = static_cast<int>(random.next() % options.rnti_count);
+      std::vector<int8_t> llrs = sweep::to_int8(
+          sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random), factor);
+      int expected = code.pbch ? CBM_RNTI_NONE : rnti;
+      for (size_t f = 0; f < family_count; f++) {
+        cbm_result_t result =
+            decode_model(code, local, llrs, open[f].data(), families[f].boundary);
+        Outcome &outcome = results[frame * family_count + f];
+        outcome.correct = model_correct(result, payload, expected);
+        outcome.sample.set = result.set;
+        for (int k = 0; k < 3; k++) outcome.sample.metric[k] = result.checkpoint_metric[k];
+      }
+    });
+
+    std::vector<long> wrong(family_count, 0);
+    int low = cbm::kNumSets, high = -1;
+    for (long frame = 0; frame < options.frames; frame++) {
+      for (size_t f = 0; f < family_count; f++) {
+        const Outcome &outcome = results[frame * family_count + f];
+        wrong[f] += outcome.correct ? 0 : 1;
+        low = std::min(low, outcome.sample.set);
+        high = std::max(high, outcome.sample.set);
+        run.top_set[f] = std::max(run.top_set[f], outcome.sample.set);
+      }
+    }
+    std::printf("  %8.2f", snr);
+    for (size_t f = 0; f < family_count; f++)
+      std::printf("  %9.5f", static_cast<double>(wrong[f]) / options.frames);
+    std::printf("  %d-%d\n", low, high);
+    std::fflush(stdout);
+    outcomes.push_back(std::move(results));
+    errors.push_back(wrong);
+    if (low == cbm::kNumSets - 1) break;
+  }
+
+  run.samples.assign(family_count, {});
+  for (size_t f = 0; f < family_count; f++) {
+    size_t first = outcomes.size();
+    while (first > 0 && 100 * errors[first - 1][f] <= options.frames) first--;
+    for (size_t point = first; point < outcomes.size(); point++)
+      for (long frame = 0; frame < options.frames; frame++) {
+        const Outcome &outcome = outcomes[point][frame * family_count + f];
+        if (outcome.correct) run.samples[f].push_back(outcome.sample);
+      }
+    if (first == outcomes.size())
+      std::printf("  %s: no point at or below 1%% BLER, no samples\n", families[f].name.c_str());
+    else
+      std::printf("  %s: %zu correct decodes from %.2f dB up%s\n", families[f].name.c_str(),
+                  run.samples[f].size(), config.snr[first],
+                  first == 0 ? " (the range starts at or above the 1% point)" : "");
+  }
+  std::fflush(stdout);
+}
+
+// Stop bits and thresholds of one family, calibrated together on the runs' correct decodes.
+// Every decision is on integer counts in a fixed order.
+struct Calibration {
+  uint32_t stop[cbm::kNumSets][cbm::kStopLevels] = {};
+  int threshold[cbm::kNumSets][cbm::kNumClasses][3];
+  bool calibrated[cbm::kStopLevels][cbm::kStopBuckets] = {};
+};
+
+bool sample_lost(const Calibration &calibration, const Run &run, const Sample &sample) {
+  if ((calibration.stop[sample.set][run.level_index] >> run.bucket) & 1) return true;
+  for (int k = 0; k < 3; k++)
+    if (sample.metric[k] >= 0 &&
+        sample.metric[k] > calibration.threshold[sample.set][run.code_class][k])
+      return true;
+  return false;
+}
+
+Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
+  Calibration calibration;
+  for (auto &by_set : calibration.threshold)
+    for (auto &by_class : by_set)
+      for (int &value : by_class) value = kDisabled;
+  size_t run_count = runs.size();
+  std::vector<long> allowance(run_count), lost(run_count, 0);
+  for (size_t r = 0; r < run_count; r++)
+    allowance[r] = static_cast<long>(runs[r].samples[f].size()) / 1000;
+
+  // A level and bucket is calibrated when each of its runs has enough correct decodes
+  for (int l = 0; l < cbm::kStopLevels; l++) {
+    for (int b = 0; b < cbm::kStopBuckets; b++) {
+      bool any = false, enough = true;
+      for (const Run &run : runs) {
+        if (run.level_index != l || run.bucket != b) continue;
+        any = true;
+        enough = enough && static_cast<int>(run.samples[f].size()) >= kMinCodeSamples;
+      }
+      calibration.calibrated[l][b] = any && enough;
+    }
+  }
+
+  // Stop bits from set 0 up while the correct decodes of every run in the bucket that
+  // choose the set fit in what is left of the run's allowance
+  for (int l = 0; l < cbm::kStopLevels; l++) {
+    for (int b = 0; b < cbm::kStopBuckets; b++) {
+      if (!calibration.calibrated[l][b]) continue;
+      for (int set = 0; set < cbm::kNumSets; set++) {
+        bool fits = true;
+        std::vector<long> count(run_count, 0);
+        for (size_t r = 0; r < run_count; r++) {
+          const Run &run = runs[r];
+          if (run.level_index != l || run.bucket != b) continue;
+          if (set >= run.top_set[f]) fits = false;
+          for (const Sample &sample : run.samples[f]) count[r] += sample.set == set ? 1 : 0;
+          if (lost[r] + count[r] > allowance[r]) fits = false;
+        }
+        if (!fits) break;
+        calibration.stop[set][l] |= 1u << b;
+        for (size_t r = 0; r < run_count; r++) lost[r] += count[r];
+      }
+    }
+  }
+
+  // Thresholds by checkpoint, then set from 0 up: the smallest value that keeps every run of
+  // the class within its stop losses plus k thirds of the rest of its allowance
+  std::vector<long> stop_lost = lost;
+  for (int c = 0; c < cbm::kNumClasses; c++) {
+    for (int k = 0; k < 3; k++) {
+      for (int set = 0; set < cbm::kNumSets; set++) {
+        std::vector<int> values;
+        bool eligible = false;
+        for (size_t r = 0; r < run_count; r++) {
+          const Run &run = runs[r];
+          if (run.code_class != c) continue;
+          if ((calibration.stop[set][run.level_index] >> run.bucket) & 1) continue;
+          int in_set = 0;
+          for (const Sample &sample : run.samples[f]) {
+            if (sample.set != set || sample.metric[k] < 0) continue;
+            in_set++;
+            if (!sample_lost(calibration, run, sample)) values.push_back(sample.metric[k]);
+          }
+          eligible = eligible || in_set >= kMinCodeSamples;
+        }
+        if (!eligible || values.empty()) continue;
+        std::sort(values.begin(), values.end());
+        values.erase(std::unique(values.begin(), values.end()), values.end());
+
+        // Extra losses of each run at a threshold, as the count of its live samples above it
+        auto fits = [&](int limit) {
+          for (size_t r = 0; r < run_count; r++) {
+            const Run &run = runs[r];
+            if (run.code_class != c) continue;
+            long budget = stop_lost[r] + (allowance[r] - stop_lost[r]) * (k + 1) / 3;
+            long extra = 0;
+            for (const Sample &sample : run.samples[f])
+              if (sample.set == set && sample.metric[k] > limit &&
+                  !sample_lost(calibration, run, sample))
+                extra++;
+            if (lost[r] + extra > budget) return false;
+          }
+          return true;
+        };
+        size_t low = 0, high = values.size() - 1;
+        while (low < high) {
+          size_t middle = (low + high) / 2;
+          if (fits(values[middle])) high = middle; else low = middle + 1;
+        }
+        int limit = std::min(kDisabled - 1, values[low]);
+        for (size_t r = 0; r < run_count; r++) {
+          const Run &run = runs[r];
+          if (run.code_class != c) continue;
+          for (const Sample &sample : run.samples[f])
+            if (sample.set == set && sample.metric[k] > limit &&
+                !sample_lost(calibration, run, sample))
+              lost[r]++;
+        }
+        calibration.threshold[set][c][k] = limit;
+      }
+    }
+  }
+  return calibration;
+}
 
 int run_calibrate(const Options &options) {
   if (options.points.empty()) usage("calibrate needs --point");
   std::vector<sweep::Family> families = load_all(options);
   size_t family_count = families.size();
-
-  // Every threshold off, so that each decode runs to the end and reports its checkpoint metrics
-  std::vector<std::vector<uint8_t>> open_images(family_count);
-  for (size_t f = 0; f < family_count; f++) {
-    open_images[f] = families[f].images;
-    for (int s = 0; s < cbm::kNumSets; s++)
-      for (int c = 0; c < cbm::kNumClasses; c++)
-        for (int k = 0; k < 3; k++)
-          sweep::set_termination(&open_images[f][s * cbm::kImageBytes], c, k, kDisabled);
-  }
-
+  std::vector<std::vector<uint8_t>> open(family_count);
+  for (size_t f = 0; f < family_count; f++) open[f] = sweep::open_images(families[f].images);
   std::vector<int> lists = options.lists;
   if (lists.empty()) lists.push_back(options.list_size);
 
-  // Metrics of correct decodes by list, code, family, set and checkpoint
-  using Pool = std::vector<int>;
-  size_t run_count = lists.size() * options.points.size();
-  std::vector<std::vector<std::vector<Pool>>> pool(
-      run_count, std::vector<std::vector<Pool>>(family_count, std::vector<Pool>(cbm::kNumSets * 3)));
-  std::vector<std::vector<std::vector<long>>> set_count(
-      run_count, std::vector<std::vector<long>>(family_count, std::vector<long>(cbm::kNumSets, 0)));
-  std::vector<int> run_class(run_count, -1);
-  auto slot = [](int set, int k) { return set * 3 + k; };
-
-  for (size_t li = 0; li < lists.size(); li++) {
-    Options local = options;
-    local.list_size = lists[li];
-    for (size_t pi = 0; pi < options.points.size(); pi++) {
-      const Point &config = options.points[pi];
-      size_t run = li * options.points.size() + pi;
-      sweep::Code code;
-      if (!code_for(options, config.al, config.a_len, code, config.pbch)) continue;
-      int code_class = code.model.code_class;
-      run_class[run] = code_class;
-      std::printf("calibrate: %s class %d, L=%d, %ld frames a point from %.2f dB\n",
-                  config_name(code).c_str(), code_class, local.list_size, options.frames,
-                  config.snr.front());
-      std::printf("  Es/N0 dB");
-      for (const sweep::Family &family : families) std::printf("  %9s", family.name.c_str());
-      std::printf("  sets\n");
-      std::fflush(stdout);
-
-      // Decode every point until the sets run out at the top
-      std::vector<std::vector<Outcome>> outcomes;
-      std::vector<std::vector<long>> errors;
-      for (size_t point = 0; point < config.snr.size(); point++) {
-        double snr = config.snr[point];
-        std::vector<Outcome> results(options.frames * family_count);
-        parallel(options.frames, options.threads, [&](long frame) {
-          sweep::Random random(sweep::mix_seed(
-              options.seed ^ 0x63616C6962ull, 1000 * config.al + code.a_len + (code.pbch ? 500 : 0),
-              static_cast<uint64_t>(std::llround(snr * 1000) + 100000), frame));
-          std::vector<uint8_t> payload = random_payload(code, random);
-          int rnti = static_cast<int>(random.next() % options.rnti_count);
-          std::vector<int8_t> llrs =
-              sweep::to_int8(sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random));
-          int expected = code.pbch ? CBM_RNTI_NONE : rnti;
-          for (size_t f = 0; f < family_count; f++) {
-            cbm_result_t result = decode_model(code, local, llrs, open_images[f].data(),
-                                               families[f].boundary);
-            Outcome &outcome = results[frame * family_count + f];
-            outcome.correct = model_correct(result, payload, expected);
-            outcome.set = result.set;
-            for (int k = 0; k < 3; k++) outcome.metric[k] = result.checkpoint_metric[k];
-          }
-        });
-
-        std::vector<long> wrong(family_count, 0);
-        int low = cbm::kNumSets, high = -1;
-        for (long frame = 0; frame < options.frames; frame++) {
-          for (size_t f = 0; f < family_count; f++) {
-            const Outcome &outcome = results[frame * family_count + f];
-            wrong[f] += outcome.correct ? 0 : 1;
-            low = std::min(low, outcome.set);
-            high = std::max(high, outcome.set);
-          }
-        }
-        std::printf("  %8.2f", snr);
-        for (size_t f = 0; f < family_count; f++)
-          std::printf("  %9.5f", static_cast<double>(wrong[f]) / options.frames);
-        std::printf("  %d-%d\n", low, high);
-        std::fflush(stdout);
-        outcomes.push_back(std::move(results));
-        errors.push_back(wrong);
-        if (low == cbm::kNumSets - 1) break;
+  // Runs by scale, list and code, each on its own frames
+  std::vector<Run> runs;
+  for (double scale_db : options.scales) {
+    for (int list_size : lists) {
+      for (const Point &config : options.points) {
+        sweep::Code code;
+        if (!code_for(options, config.al, config.a_len, code, config.pbch)) continue;
+        Run run;
+        run.code_class = code.model.code_class;
+        run.level_index = cbm::stop_level(config.al, code.pbch);
+        run.bucket = cbm::stop_bucket(code.model.k);
+        run.list_size = list_size;
+        run.scale_db = scale_db;
+        char name[160];
+        std::snprintf(name, sizeof(name), "%s AL %d A=%d L=%d %+.1f dB", code.pbch ? "PBCH" : "DCI",
+                      config.al, code.a_len, list_size, scale_db);
+        run.name = name;
+        std::printf("calibrate: %s class %d, level %d bucket %d, L=%d, LLR scale %+.1f dB, "
+                    "%ld frames a point, %d threads\n",
+                    config_name(code).c_str(), run.code_class, run.level_index, run.bucket,
+                    list_size, scale_db, options.frames, options.threads);
+        calibration_run(options, families, open, code, config, run);
+        runs.push_back(std::move(run));
       }
-
-      // Pool the points at and above each family's own 1% point
-      for (size_t f = 0; f < family_count; f++) {
-        size_t first = outcomes.size();
-        while (first > 0 && 100 * errors[first - 1][f] <= options.frames) first--;
-        long correct = 0;
-        for (size_t point = first; point < outcomes.size(); point++) {
-          for (long frame = 0; frame < options.frames; frame++) {
-            const Outcome &outcome = outcomes[point][frame * family_count + f];
-            if (!outcome.correct) continue;
-            correct++;
-            set_count[run][f][outcome.set]++;
-            for (int k = 0; k < 3; k++)
-              if (outcome.metric[k] >= 0)
-                pool[run][f][slot(outcome.set, k)].push_back(outcome.metric[k]);
-          }
-        }
-        if (first == outcomes.size())
-          std::printf("  %s: no point at or below 1%% BLER, no samples\n", families[f].name.c_str());
-        else
-          std::printf("  %s: %ld correct decodes from %.2f dB up%s\n", families[f].name.c_str(),
-                      correct, config.snr[first],
-                      first == 0 ? " (the range starts at or above the 1% point)" : "");
-      }
-      std::fflush(stdout);
     }
   }
 
-  // Each code and list with enough samples gives a candidate, and the largest one is taken
   std::FILE *output = options.output.empty() ? nullptr : std::fopen(options.output.c_str(), "w");
   if (!options.output.empty() && !output) {
     std::fprintf(stderr, "cb_sweep: cannot write %s\n", options.output.c_str());
     return 2;
   }
-  if (output) std::fprintf(output, "# FAMILY SET CLASS C1 C2 C3, written by cb_sweep calibrate\n");
+  if (output) {
+    std::fprintf(output, "# Written by cb_sweep calibrate, LLR scales");
+    for (double scale_db : options.scales) std::fprintf(output, " %+.1f dB", scale_db);
+    std::fprintf(output, ", lists");
+    for (int list_size : lists) std::fprintf(output, " %d", list_size);
+    std::fprintf(output, ", %ld frames a point\n# FAMILY SET CLASS C1 C2 C3\n"
+                         "# stop FAMILY SET LEVEL MASK\n", options.frames);
+  }
+
+  bool within = true;
   for (size_t f = 0; f < family_count; f++) {
-    std::printf("calibrate: %s thresholds, largest 99.9%% point over codes and lists with at "
-                "least %d correct decodes\n", families[f].name.c_str(), kMinCodeSamples);
+    Calibration calibration = calibrate_family(runs, f);
+    const std::string &name = families[f].name;
 
-    // Find the set floor of each class
-    std::vector<int> floor(cbm::kNumClasses, 0);
-    for (int c = 0; c < cbm::kNumClasses && options.set_floor; c++) {
-      int lowest = cbm::kNumSets;
-      for (size_t run = 0; run < run_count; run++) {
-        if (run_class[run] != c) continue;
-        const std::vector<long> &counts = set_count[run][f];
-        long correct = 0;
-        for (long count : counts) correct += count;
-        if (correct < kMinCodeSamples) continue;
-        int set = 0;
-        long below = 0;
-        while (set + 1 < cbm::kNumSets && 1000 * (below + counts[set]) <= correct)
-          below += counts[set++];
-        lowest = std::min(lowest, set);
+    // Calibrated levels and buckets
+    std::string covered;
+    for (int l = 0; l < cbm::kStopLevels; l++)
+      for (int b = 0; b < cbm::kStopBuckets; b++)
+        if (calibration.calibrated[l][b]) covered += " " + std::to_string(l) + "/" + std::to_string(b);
+    std::printf("calibrate: %s, calibrated level/bucket pairs%s\n", name.c_str(), covered.c_str());
+    if (output) std::fprintf(output, "# %s calibrated level/bucket pairs%s\n", name.c_str(),
+                             covered.c_str());
+
+    // Losses of every run under the final stop bits and thresholds
+    std::printf("  losses by run: correct decodes, allowance, stopped, ended at checkpoints\n");
+    for (const Run &run : runs) {
+      long stopped = 0, ended = 0;
+      for (const Sample &sample : run.samples[f]) {
+        if ((calibration.stop[sample.set][run.level_index] >> run.bucket) & 1)
+          stopped++;
+        else if (sample_lost(calibration, run, sample))
+          ended++;
       }
-      if (lowest < cbm::kNumSets) floor[c] = lowest;
+      long correct = static_cast<long>(run.samples[f].size());
+      bool ok = stopped + ended <= correct / 1000;
+      within = within && ok;
+      std::printf("  %-28s %6ld %3ld %3ld %3ld%s\n", run.name.c_str(), correct, correct / 1000,
+                  stopped, ended, ok ? "" : "  OVER");
     }
-    std::printf("  set floor by class%s", options.set_floor ? "" : " (off)");
-    for (int c = 0; c < cbm::kNumClasses; c++) std::printf(" %d", floor[c]);
-    std::printf("\n");
 
-    std::printf("  set class  runs  samples      C1     C2     C3\n");
-    for (int s = 0; s < cbm::kNumSets; s++) {
+    std::printf("  stop masks by set and level (0x, bucket 0 in bit 0)\n");
+    for (int set = 0; set < cbm::kNumSets; set++) {
+      std::printf("  %3d", set);
+      for (int l = 0; l < cbm::kStopLevels; l++) {
+        std::printf(" %05x", calibration.stop[set][l]);
+        if (output && calibration.stop[set][l])
+          std::fprintf(output, "stop %s %d %d 0x%05x\n", name.c_str(), set, l,
+                       calibration.stop[set][l]);
+      }
+      std::printf("\n");
+    }
+
+    std::printf("  set class      C1     C2     C3\n");
+    for (int set = 0; set < cbm::kNumSets; set++) {
       for (int c = 0; c < cbm::kNumClasses; c++) {
-        int threshold[3] = {kDisabled, kDisabled, kDisabled};
-        long samples = 0;
-        int runs = 0;
-        for (size_t run = 0; run < run_count; run++) {
-          if (run_class[run] != c) continue;
-          if (static_cast<int>(pool[run][f][slot(s, 0)].size()) < kMinCodeSamples) continue;
-          runs++;
-          samples += pool[run][f][slot(s, 0)].size();
-          for (int k = 0; k < 3; k++) {
-            Pool &values = pool[run][f][slot(s, k)];
-            if (static_cast<int>(values.size()) < kMinCodeSamples) continue;
-            std::sort(values.begin(), values.end());
-            int value = std::min(kDisabled - 1, quantile_999(values));
-            threshold[k] = threshold[k] == kDisabled ? value : std::max(threshold[k], value);
-          }
-        }
-        if (s < floor[c]) threshold[0] = 0;
-        if (threshold[0] == kDisabled && threshold[1] == kDisabled && threshold[2] == kDisabled)
-          continue;
-        std::printf("  %3d %5d  %4d  %7ld  %6d %6d %6d\n", s, c, runs, samples, threshold[0],
-                    threshold[1], threshold[2]);
+        const int *value = calibration.threshold[set][c];
+        if (value[0] == kDisabled && value[1] == kDisabled && value[2] == kDisabled) continue;
+        std::printf("  %3d %5d  %6d %6d %6d\n", set, c, value[0], value[1], value[2]);
         if (output)
-          std::fprintf(output, "%s %d %d %d %d %d\n", families[f].name.c_str(), s, c, threshold[0],
-                       threshold[1], threshold[2]);
+          std::fprintf(output, "%s %d %d %d %d %d\n", name.c_str(), set, c, value[0], value[1],
+                       value[2]);
       }
     }
+    std::fflush(stdout);
   }
   if (output) std::fclose(output);
-  std::fflush(stdout);
-  return 0;
+  std::printf("calibrate: %s\n", within ? "every run within its allowance"
+                                        : "a run is OVER its allowance");
+  return within ? 0 : 1;
 }
 
 }  // namespace
@@ -916,5 +1339,6 @@ int main(int argc, char **argv) {
   if (options.command == "noise") return run_noise(options);
   if (options.command == "calibrate") return run_calibrate(options);
   if (options.command == "study") return run_study(options);
+  if (options.command == "split") return run_split(options);
   usage("unknown command " + options.command);
 }

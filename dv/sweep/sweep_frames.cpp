@@ -26,6 +26,13 @@ uint64_t splitmix(uint64_t &state) {
   return z ^ (z >> 31);
 }
 
+constexpr double kLn2 = 0.693147180559945309417232121458176568;
+constexpr double kLn10 = 2.302585092994045684017991454684364208;
+constexpr double kSqrtHalf = 0.707106781186547524400844362104849039;
+constexpr int kStopByte = 16;
+constexpr int kStopLevelBits = 20;
+constexpr int kBeatBytes = 16;
+
 int chunks(int size) { return (size + kLanes - 1) / kLanes; }
 
 }  // namespace
@@ -43,10 +50,59 @@ double Random::normal() {
   double u1 = uniform();
   double u2 = uniform();
   if (u1 < 1e-300) u1 = 1e-300;
-  double radius = std::sqrt(-2.0 * std::log(u1));
-  spare_ = radius * std::sin(2.0 * M_PI * u2);
+  double radius = std::sqrt(-2.0 * exact_log(u1));
+  double sine = 0, cosine = 0;
+  turn_sin_cos(u2, sine, cosine);
+  spare_ = radius * sine;
   has_spare_ = true;
-  return radius * std::cos(2.0 * M_PI * u2);
+  return radius * cosine;
+}
+
+double exact_log(double x) {
+  // Reduce to m in [sqrt(1/2), sqrt(2)) times 2^e
+  int exponent = 0;
+  double mantissa = std::frexp(x, &exponent);
+  if (mantissa < kSqrtHalf) {
+    mantissa *= 2.0;
+    exponent--;
+  }
+
+  // Series of 2 atanh(s), |s| below 0.172
+  double s = (mantissa - 1.0) / (mantissa + 1.0);
+  double square = s * s;
+  double sum = 0.0;
+  for (int term = 27; term >= 1; term -= 2) sum = sum * square + 1.0 / term;
+  return exponent * kLn2 + 2.0 * s * sum;
+}
+
+double exact_exp(double x) {
+  double whole = std::floor(x / kLn2 + 0.5);
+  double rest = x - whole * kLn2;
+  double sum = 1.0;
+  for (int term = 24; term >= 1; term--) sum = 1.0 + sum * rest / term;
+  return std::ldexp(sum, static_cast<int>(whole));
+}
+
+double power_of_ten(double exponent) { return exact_exp(exponent * kLn10); }
+
+void turn_sin_cos(double turn, double &sine, double &cosine) {
+  // Quadrant and angle within it, both exact for a 53-bit turn
+  double quarters = 4.0 * (turn - std::floor(turn));
+  int quadrant = static_cast<int>(quarters);
+  double angle = (quarters - quadrant) * (M_PI / 2.0);
+
+  double square = angle * angle;
+  double s = 0.0, c = 0.0;
+  for (int term = 25; term >= 3; term -= 2) s = (1.0 - s) * square / (term * (term - 1));
+  for (int term = 24; term >= 2; term -= 2) c = (1.0 - c) * square / (term * (term - 1));
+  s = angle * (1.0 - s);
+  c = 1.0 - c;
+  switch (quadrant & 3) {
+    case 0: sine = s; cosine = c; break;
+    case 1: sine = c; cosine = -s; break;
+    case 2: sine = -s; cosine = -c; break;
+    default: sine = -c; cosine = s; break;
+  }
 }
 
 uint64_t mix_seed(uint64_t seed, uint64_t a, uint64_t b, uint64_t c) {
@@ -82,7 +138,7 @@ uint32_t crc_remainder(const std::vector<uint8_t> &payload, bool pbch) {
   return state;
 }
 
-std::vector<uint8_t> encode(const Code &code, const std::vector<uint8_t> &payload, int rnti) {
+std::vector<uint8_t> codeword(const Code &code, const std::vector<uint8_t> &payload, int rnti) {
   const cbm::Code &model = code.model;
 
   // Pad, attach the CRC and mask its last 16 bits
@@ -99,8 +155,11 @@ std::vector<uint8_t> encode(const Code &code, const std::vector<uint8_t> &payloa
   for (int half = 1; half < model.n; half *= 2)
     for (int start = 0; start < model.n; start += 2 * half)
       for (int i = start; i < start + half; i++) d[i] ^= d[i + half];
+  return d;
+}
 
-  // Sub-block interleave and select E bits
+std::vector<uint8_t> rate_match(const Code &code, const std::vector<uint8_t> &d) {
+  const cbm::Code &model = code.model;
   std::vector<uint8_t> e(model.e);
   for (int k = 0; k < model.e; k++) {
     int position = k;
@@ -111,8 +170,12 @@ std::vector<uint8_t> encode(const Code &code, const std::vector<uint8_t> &payloa
   return e;
 }
 
+std::vector<uint8_t> encode(const Code &code, const std::vector<uint8_t> &payload, int rnti) {
+  return rate_match(code, codeword(code, payload, rnti));
+}
+
 std::vector<double> qpsk_llrs(const std::vector<uint8_t> &bits, double es_n0_db, Random &random) {
-  double n0 = std::pow(10.0, -es_n0_db / 10.0);
+  double n0 = power_of_ten(-es_n0_db / 10.0);
   double sigma = std::sqrt(n0 / 2.0);
   std::vector<double> llrs(bits.size());
   for (size_t k = 0; k < bits.size(); k++) {
@@ -123,7 +186,7 @@ std::vector<double> qpsk_llrs(const std::vector<uint8_t> &bits, double es_n0_db,
 }
 
 std::vector<double> noise_llrs(int e, double es_n0_db, Random &random) {
-  double n0 = std::pow(10.0, -es_n0_db / 10.0);
+  double n0 = power_of_ten(-es_n0_db / 10.0);
   double sigma = std::sqrt(n0 / 2.0);
   std::vector<double> llrs(e);
   for (double &llr : llrs) llr = 2.0 * std::sqrt(2.0) * sigma * random.normal() / n0;
@@ -131,9 +194,17 @@ std::vector<double> noise_llrs(int e, double es_n0_db, Random &random) {
 }
 
 std::vector<int8_t> to_int8(const std::vector<double> &llrs) {
+  return to_int8(llrs, kLlrScale);
+}
+
+double llr_factor(double scale_db) {
+  return scale_db == 0.0 ? kLlrScale : kLlrScale * power_of_ten(scale_db / 20.0);
+}
+
+std::vector<int8_t> to_int8(const std::vector<double> &llrs, double factor) {
   std::vector<int8_t> values(llrs.size());
   for (size_t k = 0; k < llrs.size(); k++)
-    values[k] = static_cast<int8_t>(std::clamp(std::nearbyint(llrs[k] * kLlrScale), -127.0, 127.0));
+    values[k] = static_cast<int8_t>(std::clamp(std::nearbyint(llrs[k] * factor), -127.0, 127.0));
   return values;
 }
 
@@ -186,6 +257,23 @@ void set_termination(uint8_t *image, int code_class, int checkpoint, int value) 
 int termination(const uint8_t *image, int code_class, int checkpoint) {
   int byte = kTerminationByte + kClassBytes * code_class + 2 * checkpoint;
   return image[byte] | image[byte + 1] << 8;
+}
+
+bool stop_bit(const uint8_t *image, int level_index, int bucket) {
+  int bit = kStopLevelBits * level_index + bucket;
+  return (image[kStopByte + bit / 8] >> (bit % 8)) & 1;
+}
+
+void clear_stops(uint8_t *image) { std::fill(image + kStopByte, image + kStopByte + kBeatBytes, 0); }
+
+std::vector<uint8_t> open_images(const std::vector<uint8_t> &images) {
+  std::vector<uint8_t> open = images;
+  for (size_t base = 0; base + cbm::kImageBytes <= open.size(); base += cbm::kImageBytes) {
+    clear_stops(&open[base]);
+    for (int c = 0; c < cbm::kNumClasses; c++)
+      for (int k = 0; k < cbm::kNumCheckpoints; k++) set_termination(&open[base], c, k, 0xFFFF);
+  }
+  return open;
 }
 
 // Count f and g chunks, fork steps of 4 cycles and the sums of rate-0 and

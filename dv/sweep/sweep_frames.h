@@ -43,13 +43,28 @@ bool make_code(int a_len, int al, bool pbch, Code &code);
 // Unmasked CRC24C remainder of a padded payload, leading ones for DCI
 uint32_t crc_remainder(const std::vector<uint8_t> &payload, bool pbch);
 
-// Rate-matched bits e of a payload, rnti ignored for PBCH
+// Codeword x = u G of a payload in the d domain, rnti ignored for PBCH
+std::vector<uint8_t> codeword(const Code &code, const std::vector<uint8_t> &payload, int rnti);
+
+// Rate-matched bits e of a codeword or of a payload
+std::vector<uint8_t> rate_match(const Code &code, const std::vector<uint8_t> &codeword);
 std::vector<uint8_t> encode(const Code &code, const std::vector<uint8_t> &payload, int rnti);
+
+// Natural log, exponential and a quarter-turn sine and cosine from +, -, x, / and sqrt
+// alone, so that frames come out the same on any IEEE 754 machine
+double exact_log(double x);
+double exact_exp(double x);
+double power_of_ten(double exponent);
+void turn_sin_cos(double turn, double &sine, double &cosine);
 
 // QPSK over AWGN at unit symbol energy, LLRs positive for bit 0
 std::vector<double> qpsk_llrs(const std::vector<uint8_t> &bits, double es_n0_db, Random &random);
 std::vector<double> noise_llrs(int e, double es_n0_db, Random &random);
 std::vector<int8_t> to_int8(const std::vector<double> &llrs);
+
+// 8-bit LLRs at kLlrScale times 10^(dB/20), rounded and saturated to 127
+double llr_factor(double scale_db);
+std::vector<int8_t> to_int8(const std::vector<double> &llrs, double factor);
 
 // Floating-point d-domain LLRs, shortened positions at +infinity
 std::vector<double> rate_recover_float(const Code &code, const std::vector<double> &llrs);
@@ -65,6 +80,13 @@ struct Family {
 bool load_family(const std::string &folder, const std::string &name, Family &family);
 void set_termination(uint8_t *image, int code_class, int checkpoint, int value);
 int termination(const uint8_t *image, int code_class, int checkpoint);
+
+// Stop bits S[l][b] of an image in beat 1
+bool stop_bit(const uint8_t *image, int level_index, int bucket);
+void clear_stops(uint8_t *image);
+
+// Images with every stop bit and threshold off
+std::vector<uint8_t> open_images(const std::vector<uint8_t> &images);
 
 // Cycle estimate of the decoder from the node schedule
 struct CycleEstimate {

@@ -12,8 +12,10 @@ SWEEP_IMAGES ?= tables/images
 SWEEP_FRAMES ?= 20000
 SWEEP_NOISE_FRAMES ?= 20000
 SWEEP_ALARM_FRAMES ?= 200000
+SWEEP_SPLIT_FRAMES ?= 20000
+SWEEP_SCALE_DB ?= 0
 SWEEP_OPTIONS = --family $(SWEEP_FAMILY) --seed $(SWEEP_SEED) --threads $(SWEEP_THREADS) \
-  --images $(SWEEP_IMAGES)
+  --images $(SWEEP_IMAGES) --scale-db $(SWEEP_SCALE_DB)
 
 # Accuracy table: AL/A/Es-N0 range in dB, starting about 1 dB below the float 1% point
 SWEEP_ACCURACY_POINTS := 2/12/-4.5:4:0.5 2/140/3.5:10:0.5 4/12/-7.5:2:0.5 \
@@ -41,12 +43,13 @@ SWEEP_CALIBRATION_POINTS := \
 
 $(SWEEP): $(SWEEP_SOURCES) $(SWEEP_HEADERS)
 	@mkdir -p $(dir $@)
-	g++ -O2 -std=c++17 -Wall -Wextra -Werror -I$(SWEEP_DIR) -I$(CBM_DIR) -Idv/model/float \
+	g++ -O2 -std=c++17 -ffp-contract=off -Wall -Wextra -Werror -I$(SWEEP_DIR) -I$(CBM_DIR) -Idv/model/float \
 	  -o $@ $(SWEEP_SOURCES) -lpthread
 
-.PHONY: sweep-smoke sweep-accuracy sweep-noise sweep-falsealarm sweep-calibrate sweep-study
+.PHONY: sweep-smoke sweep-accuracy sweep-noise sweep-falsealarm sweep-calibrate sweep-study \
+  sweep-split
 
-# Encoder against the generator, then short runs of every sweep, about 30 s
+# Encoder against the generator, then short runs of every sweep, about 40 s
 sweep-smoke: $(SWEEP)
 	@echo "test: sweep encoder against the frame generator"
 	$(PYTHON) $(SWEEP_DIR)/check_frames.py --sweep $(SWEEP)
@@ -57,6 +60,12 @@ sweep-smoke: $(SWEEP)
 	@# Missed targets are listed as known issues, so only a run error (status 2) fails here
 	status=0; $(SWEEP) noise $(SWEEP_OPTIONS) --point 8/12/0 --frames 2000 --float || status=$$?; \
 	  test $$status -le 1
+	@echo "test: sweep loss split, 200 frames per point at LLRs 1 dB smaller"
+	status=0; $(SWEEP) split $(SWEEP_OPTIONS) --scale-db -1 --point 8/12/-10:-8:1 --frames 200 \
+	  || status=$$?; test $$status -le 1
+	@echo "test: sweep calibration run, 200 frames a point, output in the build folder"
+	$(SWEEP) calibrate $(SWEEP_OPTIONS) --mode 4 --lists 8 --scales 0,-1 --frames 200 \
+	  --point 4/140/0:3:1 --output $(SWEEP_BUILD)/termination_smoke.txt
 
 # 20,000 frames per point for the six codes of the accuracy table, both modes
 sweep-accuracy: $(SWEEP)
@@ -83,17 +92,24 @@ sweep-study: $(SWEEP)
 	$(SWEEP) study $(SWEEP_OPTIONS) --family uniform,ib --frames $(SWEEP_STUDY_FRAMES) --rntis 8 \
 	  $(addprefix --point ,$(SWEEP_NOISE_POINTS))
 
-# Thresholds of every family, set and class, then the table images that carry them. The set
-# floor stays off until the accuracy sweep shows that it costs no gap.
-SWEEP_SET_FLOOR ?= 0
+# Stop bits and thresholds of every family, set and class, calibrated together at both LLR
+# scales, then the table images that carry them. The 4-bit and 3-bit families run apart.
+SWEEP_CALIBRATION_SCALES ?= 0,-1
 
 sweep-calibrate: $(SWEEP)
-	@echo "sweep: calibrating the termination thresholds, $(SWEEP_CALIBRATION_FRAMES) frames a point"
-	$(SWEEP) calibrate $(SWEEP_OPTIONS) --family uniform,ib --lists $(SWEEP_CALIBRATION_LISTS) \
-	  $(if $(filter 1,$(SWEEP_SET_FLOOR)),--set-floor) \
-	  --frames $(SWEEP_CALIBRATION_FRAMES) $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS)) \
-	  --output $(SWEEP_BUILD)/termination.txt
-	cp $(SWEEP_BUILD)/termination.txt tables/termination.txt
+	@echo "sweep: calibrating the stop bits and thresholds, $(SWEEP_CALIBRATION_FRAMES) frames a point"
+	for mode in 4 3; do \
+	  $(SWEEP) calibrate $(SWEEP_OPTIONS) --family uniform,ib --mode $$mode \
+	    --lists $(SWEEP_CALIBRATION_LISTS) --scales $(SWEEP_CALIBRATION_SCALES) \
+	    --frames $(SWEEP_CALIBRATION_FRAMES) $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS)) \
+	    --output $(SWEEP_BUILD)/termination$$mode.txt || exit 1; \
+	done
+	cat $(SWEEP_BUILD)/termination4.txt $(SWEEP_BUILD)/termination3.txt > tables/termination.txt
 	$(PYTHON) tables/gen_tables.py
+
+# Gap split into quantizer and table loss at AL 8, A = 12, 4-bit and 3-bit sets
+sweep-split: $(SWEEP)
+	@echo "sweep: loss split, $(SWEEP_SPLIT_FRAMES) frames per point"
+	$(SWEEP) split $(SWEEP_OPTIONS) --frames $(SWEEP_SPLIT_FRAMES) --point 8/12/-10.5:-7:0.5
 
 TESTS += sweep-smoke
