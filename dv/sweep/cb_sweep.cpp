@@ -58,6 +58,7 @@ struct Options {
   bool pbch = false;
   double scale_db = 0.0;
   std::vector<double> scales;
+  int beyond = 0;
   std::vector<Point> points;
   std::vector<int> lists;
 };
@@ -69,7 +70,7 @@ struct Options {
                "  [--pbch] [--mode 4,3] [--family ib|uniform] [--snr a:b:step | --snr x,y,..]\n"
                "  [--frames n] [--seed s] [--threads t] [--list l] [--lists l,..] [--rntis r]\n"
                "  [--float] [--images dir] [--output file] [--point AL/A/SNRs ..]\n"
-               "  [--scale-db d] [--scales d,..]\n");
+               "  [--scale-db d] [--scales d,..] [--beyond n]\n");
   std::exit(2);
 }
 
@@ -128,6 +129,7 @@ Options parse(int argc, char **argv) {
     else if (name == "--output") options.output = value();
     else if (name == "--pbch") options.pbch = true;
     else if (name == "--scale-db") options.scale_db = std::stod(value());
+    else if (name == "--beyond") options.beyond = std::stoi(value());
     else if (name == "--scales") {
       options.scales.clear();
       for (const std::string &part : split(value(), ',')) options.scales.push_back(std::stod(part));
@@ -1035,6 +1037,7 @@ void calibration_run(const Options &options, const std::vector<sweep::Family> &f
   std::vector<std::vector<Outcome>> outcomes;
   std::vector<std::vector<long>> errors;
   run.top_set.assign(family_count, -1);
+  int passed = 0;
   for (double snr : config.snr) {
     std::vector<Outcome> results(options.frames * family_count);
     parallel(options.frames, options.threads, [&](long frame) {
@@ -1075,6 +1078,12 @@ void calibration_run(const Options &options, const std::vector<sweep::Family> &f
     outcomes.push_back(std::move(results));
     errors.push_back(wrong);
     if (low == cbm::kNumSets - 1) break;
+
+    // End the run a few points after every family is at or below 1%
+    bool all_below = std::all_of(wrong.begin(), wrong.end(),
+                                 [&](long count) { return 100 * count <= options.frames; });
+    passed = all_below ? passed + 1 : 0;
+    if (options.beyond > 0 && passed > options.beyond) break;
   }
 
   run.samples.assign(family_count, {});

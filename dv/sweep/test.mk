@@ -24,7 +24,7 @@ SWEEP_ACCURACY_POINTS := 2/12/-4.5:4:0.5 2/140/3.5:10:0.5 4/12/-7.5:2:0.5 \
 # Noise-only candidates at the float 1% point of each configuration
 SWEEP_NOISE_POINTS := 2/12/-3.35 2/140/4.71 4/12/-6.51 4/140/0.62 8/12/-9.63 8/140/-2.63
 
-# Calibration codes by class, each from below its 1% point up to the top set
+# Calibration codes by class, each from below its 1% point to 2.5 dB above it or the top set
 SWEEP_CALIBRATION_FRAMES ?= 800
 SWEEP_CALIBRATION_LISTS ?= 2,8
 sweep_range = $(1)/$(2)/$(3):10:0.5
@@ -95,12 +95,14 @@ sweep-study: $(SWEEP)
 # Stop bits and thresholds of every family, set and class, calibrated together at both LLR
 # scales, then the table images that carry them. The 4-bit and 3-bit families run apart.
 SWEEP_CALIBRATION_SCALES ?= 0,-1
+SWEEP_CALIBRATION_BEYOND ?= 5
 
 sweep-calibrate: $(SWEEP)
 	@echo "sweep: calibrating the stop bits and thresholds, $(SWEEP_CALIBRATION_FRAMES) frames a point"
 	for mode in 4 3; do \
 	  $(SWEEP) calibrate $(SWEEP_OPTIONS) --family uniform,ib --mode $$mode \
 	    --lists $(SWEEP_CALIBRATION_LISTS) --scales $(SWEEP_CALIBRATION_SCALES) \
+	    --beyond $(SWEEP_CALIBRATION_BEYOND) \
 	    --frames $(SWEEP_CALIBRATION_FRAMES) $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS)) \
 	    --output $(SWEEP_BUILD)/termination$$mode.txt || exit 1; \
 	done
