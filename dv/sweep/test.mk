@@ -14,8 +14,9 @@ SWEEP_NOISE_FRAMES ?= 20000
 SWEEP_ALARM_FRAMES ?= 200000
 SWEEP_SPLIT_FRAMES ?= 20000
 SWEEP_SCALE_DB ?= 0
+SWEEP_MODES ?= 4,3
 SWEEP_OPTIONS = --family $(SWEEP_FAMILY) --seed $(SWEEP_SEED) --threads $(SWEEP_THREADS) \
-  --images $(SWEEP_IMAGES) --scale-db $(SWEEP_SCALE_DB)
+  --images $(SWEEP_IMAGES) --scale-db $(SWEEP_SCALE_DB) --mode $(SWEEP_MODES)
 
 # Accuracy table: AL/A/Es-N0 range in dB, starting about 1 dB below the float 1% point
 SWEEP_ACCURACY_POINTS := 2/12/-4.5:4:0.5 2/140/3.5:10:0.5 4/12/-7.5:2:0.5 \
