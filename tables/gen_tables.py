@@ -41,7 +41,8 @@ LOG_TABLE_BITS = 12
 LOG_FRACTION_BITS = 40
 LLR_LIMIT = 87 << LOG_BITS
 METRIC_LLR_LIMIT = 24 << LOG_BITS
-USED_SHARE_BITS = 40
+TRACK_BITS = 256
+TRACK_SHARE_BITS = 24
 WEIGHT_BITS = 20
 MU_BITS = 16
 SNR_BITS = 10
@@ -252,7 +253,12 @@ def snr_of(llr_mean):
 # Uniform sets
 
 def uniform_set(pmf, three_bit):
-    classes = 4 if three_bit else 8
+    """Uniform set, its step and its f offset in steps.
+
+    The step is chosen for the channel quantizer of the mode. The f and g tables continue
+    the same grid to magnitude 7 in both modes.
+    """
+    classes = 4 if three_bit else image.MAGNITUDES
     correct, wrong = folded_channel(pmf)
 
     # Pick the step with the most channel information, the smallest on a tie
@@ -269,10 +275,11 @@ def uniform_set(pmf, three_bit):
     class_wrong = wrong_sum[edges[:, 1:]] - wrong_sum[edges[:, :-1]]
     total = np.where(valid, information(class_correct, class_wrong).sum(axis=1), -1)
     step = Fraction(int(sixteenths[int(np.argmax(total))]), 16)
-    thresholds = [min(round(step * t), THRESHOLD_MAX) for t in range(1, classes)]
+    grid = [min(round(step * t), THRESHOLD_MAX) for t in range(1, image.MAGNITUDES)]
+    top = image.MAGNITUDES - 1
 
     def requantize(value):
-        return min(sum(1 for t in thresholds if abs(value) >= t), classes - 1)
+        return min(sum(1 for t in grid if abs(value) >= t), top)
 
     # Offset min-sum f and requantized g, alike at every depth
     offset = round(OFFSET_LLR * SCALE / step)
@@ -280,17 +287,17 @@ def uniform_set(pmf, three_bit):
     g_table = np.zeros((2, 8, 8), dtype=np.int64)
     for a in range(8):
         for b in range(8):
-            f_table[a, b] = min(max(min(a, b) - offset, 0), classes - 1)
+            f_table[a, b] = max(min(a, b) - offset, 0)
             for agree in range(2):
                 sign = 1 if agree else -1
                 value = (b + Fraction(1, 2)) * step + sign * (a + Fraction(1, 2)) * step
                 g_table[agree, a, b] = (8 if value < 0 else 0) | requantize(value)
 
+    # Thresholds beyond the mode's count are never reached
     table_set = image.TableSet(three_bit=three_bit)
-    table_set.thresholds = thresholds + [THRESHOLD_MAX] * (7 - len(thresholds))
+    table_set.thresholds = grid[: classes - 1] + [THRESHOLD_MAX] * (image.MAGNITUDES - classes)
     half = Fraction(1, 2)
-    metric = [round(METRIC_MAX * (min(m, classes - 1) + half) / (classes - half))
-              for m in range(8)]
+    metric = [round(METRIC_MAX * (m + half) / (top + half)) for m in range(image.MAGNITUDES)]
     table_set.metric = np.repeat(np.asarray([metric], dtype=np.int64), image.DEPTHS, axis=0)
     table_set.f = np.repeat(f_table[None], image.DEPTHS, axis=0)
     table_set.g = np.repeat(g_table[None], image.DEPTHS, axis=0)
@@ -474,50 +481,111 @@ def compare_llr(first, second):
     return -1 if first[2] < second[2] else 1
 
 
-def cell_map(right, wrong, fallback, classes):
-    """Class of every cell by information-bottleneck clustering on its LLR.
+def big_log2(values):
+    """log2 of positive Python integers of any size, units 2^-24"""
+    shifts = [max(int(value).bit_length() - 62, 0) for value in values]
+    reduced = np.asarray([int(value) >> shift for value, shift in zip(values, shifts)],
+                         dtype=np.int64)
+    return log2_fixed(reduced) + (np.asarray(shifts, dtype=np.int64) << LOG_BITS)
 
-    right and wrong are Python integers. Cells with no weight take the class of their
-    fallback LLR (units 2^-24) among the class edges.
+
+def big_llr(correct, wrong):
+    """log2(correct / wrong) of Python integers in units of 2^-24, clipped like llr_fixed"""
+    value = (big_log2([max(int(c), 1) for c in correct])
+             - big_log2([max(int(w), 1) for w in wrong]))
+    for i, (c, w) in enumerate(zip(correct, wrong)):
+        if c == 0 or w == 0:
+            value[i] = 0 if c == w else LLR_LIMIT if w == 0 else -LLR_LIMIT
+    return np.clip(value, -LLR_LIMIT, LLR_LIMIT)
+
+
+def monotone_groups(right, wrong, first):
+    """Group of every cell, merging the cells of the 8x8 grid from index first whose LLR
+    does not rise as a or b grows.
+
+    Neighbours are the next cell with mass along a row or a column. Violating neighbours
+    are merged, the first in scan order at each pass, until none is left, and a group is
+    named by its smallest cell.
     """
-    total = sum(right) + sum(wrong)
-    used = [(r + w) << USED_SHARE_BITS > total for r, w in zip(right, wrong)]
-    order = sorted(((right[i], wrong[i], i) for i in range(len(right)) if used[i]),
+    group = list(range(len(right)))
+
+    def root(cell):
+        while group[cell] != cell:
+            cell = group[cell]
+        return cell
+
+    size = image.MAGNITUDES
+    lines = [[first + size * a + b for b in range(size)] for a in range(size)]
+    lines += [[first + size * a + b for a in range(size)] for b in range(size)]
+    lines = [[cell for cell in line if right[cell] + wrong[cell]] for line in lines]
+    while True:
+        sums = {}
+        for cell in range(first, first + size * size):
+            r, w = sums.get(root(cell), (0, 0))
+            sums[root(cell)] = (r + right[cell], w + wrong[cell])
+        violation = None
+        for line in lines:
+            for low, high in zip(line, line[1:]):
+                x, y = root(low), root(high)
+                if x != y and sums[x][0] * sums[y][1] >= sums[y][0] * sums[x][1]:
+                    violation = (x, y)
+                    break
+            if violation:
+                break
+        if violation is None:
+            return [root(cell) for cell in range(len(right))]
+        x, y = violation
+        group[max(x, y)] = min(x, y)
+
+
+def cell_map(right, wrong, fallback, classes, groups):
+    """Class of every cell by information-bottleneck clustering on its LLR, and the cells
+    that the clustering placed.
+
+    right and wrong are Python integers. Cells of one group share their masses and their
+    class. Every cell with mass is placed. A cell without mass, which no input reaches,
+    takes the class of its fallback LLR (units 2^-24) among the class edges.
+    """
+    used = np.asarray([r + w > 0 for r, w in zip(right, wrong)])
+    atoms = {}
+    for i in range(len(right)):
+        if used[i]:
+            r, w = atoms.get(groups[i], (0, 0))
+            atoms[groups[i]] = (r + right[i], w + wrong[i])
+    order = sorted(((r, w, name) for name, (r, w) in atoms.items()),
                    key=functools.cmp_to_key(compare_llr))
     labels = np.zeros(len(right), dtype=np.int64)
     edges = []
     if not order:
-        return labels
+        return labels, used
     masses = normalize([cell[0] for cell in order] + [cell[1] for cell in order])
     starts = cluster(masses[: len(order)], masses[len(order) :], classes)
     ends = starts[1:] + [len(order)]
-    cell_llr = llr_fixed(masses[: len(order)], masses[len(order) :])
+    cell_llr = big_llr([cell[0] for cell in order], [cell[1] for cell in order])
+    atom_label = {}
     for label, (start, end) in enumerate(zip(starts, ends)):
         for position in range(start, end):
-            labels[order[position][2]] = label
+            atom_label[order[position][2]] = label
         if label:
             edges.append((int(cell_llr[start - 1]) + int(cell_llr[start])) // 2)
     for i in range(len(right)):
-        if not used[i]:
+        if used[i]:
+            labels[i] = atom_label[groups[i]]
+        else:
             labels[i] = int(np.searchsorted(np.asarray(edges, dtype=np.int64), fallback[i],
                                             side="right"))
-    return labels
+    return labels, used
 
 
-def pooled_llrs(correct, wrong):
-    """Class LLRs in units of 2^-24, with empty classes placed just above their lower neighbours"""
-    masses = normalize(list(correct) + list(wrong))
-    llrs = llr_fixed(masses[: len(correct)], masses[len(correct) :])
+def class_llrs(correct, wrong):
+    """Class LLRs in units of 2^-24 and the classes with mass. An empty class is placed just
+    above its lower neighbour."""
+    llrs = big_llr(correct, wrong)
+    filled = np.asarray([c + w > 0 for c, w in zip(correct, wrong)])
     for m in range(len(llrs)):
-        if correct[m] + wrong[m] == 0:
+        if not filled[m]:
             llrs[m] = 0 if m == 0 else llrs[m - 1] + (1 << LOG_BITS)
-    return llrs
-
-
-def expand(table, classes):
-    """8x8 table from a classes x classes one, clamping unused magnitudes"""
-    index = np.minimum(np.arange(8), classes - 1)
-    return table[np.ix_(index, index)]
+    return llrs, filled
 
 
 def class_sums(labels, values, classes):
@@ -527,18 +595,54 @@ def class_sums(labels, values, classes):
     return sums
 
 
-def python_ints(array):
-    return [int(value) for value in np.asarray(array).ravel()]
-
-
 def pool(weights, values):
     """Weighted column sums as Python integers (weights times values stay below 2^63)"""
     return [int(v) for v in weights @ values]
 
 
+def blend(right, wrong, track_right, track_wrong):
+    """Cells of the code mix with the pooled track added at a share of 2^-TRACK_SHARE_BITS"""
+    total = sum(right) + sum(wrong)
+    track_total = sum(track_right) + sum(track_wrong)
+    if total == 0:
+        return list(track_right), list(track_wrong)
+    return ([(r * track_total << TRACK_SHARE_BITS) + t * total
+             for r, t in zip(right, track_right)],
+            [(w * track_total << TRACK_SHARE_BITS) + t * total
+             for w, t in zip(wrong, track_wrong)])
+
+
+def rescale(correct, wrong):
+    """Track masses scaled to a total of about 2^TRACK_BITS.
+
+    A class with mass keeps at least one unit of each sign. A shortened position is never
+    wrong, yet a decode can look up two of them that disagree, and the floor gives such a
+    cell a mass and an LLR near 0.
+    """
+    total = sum(correct) + sum(wrong)
+    scaled = [(-(-(c << TRACK_BITS) // total), -(-(w << TRACK_BITS) // total))
+              for c, w in zip(correct, wrong)]
+    scaled = [(max(c, 1), max(w, 1)) if c + w else (0, 0) for c, w in scaled]
+    return [c for c, _ in scaled], [w for _, w in scaled]
+
+
+def track_cells(correct, wrong):
+    """f and g cells of the pooled track, g measured against the sign of b"""
+    pairs = [(a, b) for a in range(image.MAGNITUDES) for b in range(image.MAGNITUDES)]
+    f_right = [correct[a] * correct[b] + wrong[a] * wrong[b] for a, b in pairs]
+    f_wrong = [correct[a] * wrong[b] + wrong[a] * correct[b] for a, b in pairs]
+    g_right = ([wrong[a] * correct[b] for a, b in pairs]
+               + [correct[a] * correct[b] for a, b in pairs])
+    g_wrong = ([correct[a] * wrong[b] for a, b in pairs]
+               + [wrong[a] * wrong[b] for a, b in pairs])
+    return f_right, f_wrong, g_right, g_wrong
+
+
 def ib_set(pmf, three_bit, codes, weights):
-    """Set for the codes that reach their 1% point near this channel"""
-    classes = 4 if three_bit else 8
+    """Set for the codes that reach their 1% point near this channel, and by depth the f, g
+    and metric entries that the design placed"""
+    channel_count = 4 if three_bit else image.MAGNITUDES
+    classes = image.MAGNITUDES
     share_of = [weights[index] << (image.DEPTHS - code.n) for index, code in enumerate(codes)]
 
     # Quantizer on the recovered |v| of the code mix
@@ -556,7 +660,7 @@ def ib_set(pmf, three_bit, codes, weights):
     mix_correct >>= PROBABILITY_BITS
     mix_wrong >>= PROBABILITY_BITS
     support = int(np.flatnonzero(mix_correct + mix_wrong)[-1]) + 1
-    starts = cluster(mix_correct[:support], mix_wrong[:support], classes)
+    starts = cluster(mix_correct[:support], mix_wrong[:support], channel_count)
     thresholds = [int(s) for s in starts[1:]]
     labels = np.searchsorted(np.asarray(thresholds), np.arange(RECOVERED_MAX + 1), side="right")
 
@@ -565,16 +669,25 @@ def ib_set(pmf, three_bit, codes, weights):
         correct = np.zeros((len(code.repeats), classes), dtype=np.int64)
         wrong = np.zeros((len(code.repeats), classes), dtype=np.int64)
         correct[code.repeats == 0, 0] = wrong[code.repeats == 0, 0] = ONE // 2
-        correct[code.repeats == SHORTENED, classes - 1] = ONE
+        correct[code.repeats == SHORTENED, image.SHORTENED_MAGNITUDE] = ONE
         for repeats, (channel_correct, channel_wrong) in channels.items():
             rows = code.repeats == repeats
-            correct[rows] = class_sums(labels, channel_correct, classes) >> 1
-            wrong[rows] = class_sums(labels, channel_wrong, classes) >> 1
+            correct[rows, :channel_count] = class_sums(labels, channel_correct,
+                                                       channel_count) >> 1
+            wrong[rows, :channel_count] = class_sums(labels, channel_wrong, channel_count) >> 1
         return correct, wrong
 
+    # The pooled track starts from the channel classes of all positions of the mix
     states = [channel_classes(code) for code in codes]
+    track = rescale(*([sum(share * int(state[side][:, m].sum())
+                           for share, state in zip(share_of, states))
+                       for m in range(classes)] for side in range(2)))
+
     f_tables = np.zeros((image.DEPTHS, 8, 8), dtype=np.int64)
     g_tables = np.zeros((image.DEPTHS, 2, 8, 8), dtype=np.int64)
+    placed = {"f": np.zeros((image.DEPTHS, 8, 8), dtype=bool),
+              "g": np.zeros((image.DEPTHS, 2, 8, 8), dtype=bool),
+              "metric": np.zeros((image.DEPTHS, 8), dtype=bool)}
     terminal_llrs = []
 
     for depth in range(1, image.DEPTHS + 1):
@@ -606,42 +719,47 @@ def ib_set(pmf, three_bit, codes, weights):
             return (x[:, :, None] * y[:, None, :]).reshape(len(x), -1)
 
         # Joint masses of f cells and of g cells, the latter indexed by agree and
-        # measured against the sign of b
+        # measured against the sign of b, with the pooled track blended in
         f_cells = (outer(ca, cb) + outer(wa, wb), outer(ca, wb) + outer(wa, cb))
         g_cells = (np.concatenate([outer(wa, cb), outer(ca, cb)], axis=1),
                    np.concatenate([outer(ca, wb), outer(wa, wb)], axis=1))
-        f_right = pool(left, f_cells[0] >> CELL_SHIFT)
-        f_wrong = pool(left, f_cells[1] >> CELL_SHIFT)
-        g_right = pool(right, g_cells[0] >> CELL_SHIFT)
-        g_wrong = pool(right, g_cells[1] >> CELL_SHIFT)
+        track_f_right, track_f_wrong, track_g_right, track_g_wrong = track_cells(*track)
+        f_right, f_wrong = blend(pool(left, f_cells[0] >> CELL_SHIFT),
+                                 pool(left, f_cells[1] >> CELL_SHIFT),
+                                 track_f_right, track_f_wrong)
+        g_right, g_wrong = blend(pool(right, g_cells[0] >> CELL_SHIFT),
+                                 pool(right, g_cells[1] >> CELL_SHIFT),
+                                 track_g_right, track_g_wrong)
         parent_weight = np.concatenate(parent_weight)
-        input_llr = pooled_llrs(pool(parent_weight, np.concatenate(parent_correct)),
-                                pool(parent_weight, np.concatenate(parent_wrong)))
+        input_llr, _ = class_llrs(*blend(pool(parent_weight, np.concatenate(parent_correct)),
+                                         pool(parent_weight, np.concatenate(parent_wrong)),
+                                         *track))
 
         # Design f and g from the pooled cells, or reuse those of the depth above when
         # too few positions of the mix reach this depth to shape a table
         thin = sum(int(codes[index].relevant[codes[index].n - depth].sum())
                    for index in active) < THIN_DEPTH_POSITIONS
         l_a, l_b = input_llr[:, None], input_llr[None, :]
-        f_map = cell_map(f_right, f_wrong, np.minimum(l_a, l_b).ravel(), classes)
+        f_map, f_placed = cell_map(f_right, f_wrong, np.minimum(l_a, l_b).ravel(), classes,
+                                   monotone_groups(f_right, f_wrong, 0))
         g_fallback = np.stack([l_b - l_a, l_b + l_a]).ravel()
-        g_total = sum(g_right) + sum(g_wrong)
         g_sign = np.zeros(2 * classes ** 2, dtype=np.int64)
         for cell in range(2 * classes ** 2):
-            if (g_right[cell] + g_wrong[cell]) << USED_SHARE_BITS > g_total:
+            if g_right[cell] + g_wrong[cell]:
                 g_sign[cell] = int(g_wrong[cell] > g_right[cell])
             else:
                 g_sign[cell] = int(g_fallback[cell] < 0)
         folded_right = [g_wrong[i] if g_sign[i] else g_right[i] for i in range(len(g_sign))]
         folded_wrong = [g_right[i] if g_sign[i] else g_wrong[i] for i in range(len(g_sign))]
-        g_map = cell_map(folded_right, folded_wrong, np.abs(g_fallback), classes)
+        g_map, g_placed = cell_map(folded_right, folded_wrong, np.abs(g_fallback), classes,
+                                   monotone_groups(folded_right, folded_wrong, classes ** 2))
         if thin:
-            f_map, g_map, g_sign = previous
-        previous = (f_map, g_map, g_sign)
-        f_tables[depth - 1] = expand(f_map.reshape(classes, classes), classes)
-        signed = ((g_sign << 3) | g_map).reshape(2, classes, classes)
-        for agree in range(2):
-            g_tables[depth - 1, agree] = expand(signed[agree], classes)
+            f_map, g_map, g_sign, f_placed, g_placed = previous
+        previous = (f_map, g_map, g_sign, f_placed, g_placed)
+        f_tables[depth - 1] = f_map.reshape(classes, classes)
+        g_tables[depth - 1] = ((g_sign << 3) | g_map).reshape(2, classes, classes)
+        placed["f"][depth - 1] = f_placed.reshape(classes, classes)
+        placed["g"][depth - 1] = g_placed.reshape(2, classes, classes)
 
         # Move every code to its children
         f_onehot = np.eye(classes, dtype=np.int64)[f_map]
@@ -678,14 +796,28 @@ def ib_set(pmf, three_bit, codes, weights):
         child_wrong = np.concatenate(child_wrong)
         weight = np.concatenate(terminal_weight)
 
+        # Move the pooled track through the same tables
+        track_correct, track_wrong = [0] * classes, [0] * classes
+        for cell in range(classes ** 2):
+            track_correct[f_map[cell]] += track_f_right[cell]
+            track_wrong[f_map[cell]] += track_f_wrong[cell]
+        for cell in range(2 * classes ** 2):
+            flipped = g_sign[cell] == 1
+            track_correct[g_map[cell]] += track_g_wrong[cell] if flipped else track_g_right[cell]
+            track_wrong[g_map[cell]] += track_g_right[cell] if flipped else track_g_wrong[cell]
+        track = rescale(track_correct, track_wrong)
+
         # Depths without terminal nodes take the class LLRs of all their positions
         if not weight.any():
             weight = np.concatenate(all_weight)
         if thin:
             terminal_llrs.append(terminal_llrs[-1])
+            placed["metric"][depth - 1] = placed["metric"][depth - 2]
         else:
-            terminal_llrs.append(pooled_llrs(pool(weight, child_correct),
-                                             pool(weight, child_wrong)))
+            llrs, filled = class_llrs(*blend(pool(weight, child_correct),
+                                             pool(weight, child_wrong), *track))
+            terminal_llrs.append(llrs)
+            placed["metric"][depth - 1] = filled
 
     # Metric from the class LLRs at the terminal nodes, one scale for every depth
     terminal_llrs = [np.maximum.accumulate(np.minimum(np.maximum(llrs, 0), METRIC_LLR_LIMIT))
@@ -694,7 +826,7 @@ def ib_set(pmf, three_bit, codes, weights):
     metric = np.zeros((image.DEPTHS, 8), dtype=np.int64)
     for depth, llrs in enumerate(terminal_llrs):
         for m in range(8):
-            value = int(llrs[min(m, classes - 1)])
+            value = int(llrs[m])
             metric[depth, m] = min(max((2 * METRIC_MAX * value + top) // (2 * top), 1), METRIC_MAX)
 
     table_set = image.TableSet(three_bit=three_bit)
@@ -703,7 +835,51 @@ def ib_set(pmf, three_bit, codes, weights):
     table_set.metric = metric
     table_set.f = f_tables
     table_set.g = g_tables
-    return table_set
+    return table_set, placed
+
+
+# Reachability
+
+def channel_magnitudes(three_bit):
+    """Magnitudes that the quantizer of a mode gives, 7 included for shortened positions"""
+    return sorted(set(range(4 if three_bit else image.MAGNITUDES))
+                  | {image.SHORTENED_MAGNITUDE})
+
+
+def reachable(table_set):
+    """Entries that a decode can look up, by depth: f[d][a][b], g[d][agree][a][b] and
+    metric[d][m], following the tables from the channel magnitudes of the mode"""
+    entries = {"f": np.zeros((image.DEPTHS, 8, 8), dtype=bool),
+               "g": np.zeros((image.DEPTHS, 2, 8, 8), dtype=bool),
+               "metric": np.zeros((image.DEPTHS, 8), dtype=bool)}
+    magnitudes = channel_magnitudes(table_set.three_bit)
+    for depth in range(1, image.DEPTHS + 1):
+        outputs = set()
+        for a in magnitudes:
+            for b in magnitudes:
+                entries["f"][depth - 1, a, b] = True
+                outputs.add(int(table_set.f[depth - 1, a, b]))
+                for agree in range(2):
+                    entries["g"][depth - 1, agree, a, b] = True
+                    outputs.add(int(table_set.g[depth - 1, agree, a, b]) & 7)
+        magnitudes = sorted(outputs)
+        entries["metric"][depth - 1, magnitudes] = True
+    return entries
+
+
+def check_reachable(name, table_set, placed):
+    """Fail when a reachable entry was not placed by the design. Returns the counts of
+    reachable f, g and metric entries."""
+    entries = reachable(table_set)
+    missing = []
+    for kind in ("f", "g", "metric"):
+        for where in np.argwhere(entries[kind] & ~placed[kind]):
+            depth, *cell = (int(value) for value in where)
+            missing.append(f"{kind} depth {depth + 1} {cell}")
+    if missing:
+        raise RuntimeError(f"{name}: {len(missing)} reachable entries were not designed, "
+                           f"first {missing[:6]}")
+    return tuple(int(entries[kind].sum()) for kind in ("f", "g", "metric"))
 
 
 # Termination thresholds
@@ -786,6 +962,10 @@ def generate(output, report=print, termination_path=TERMINATION_FILE):
     termination, stops = load_termination(termination_path)
     codes = mix_codes()
     report(f"{len(codes)} codes in the mix")
+    everywhere = {"f": np.ones((image.DEPTHS, 8, 8), dtype=bool),
+                  "g": np.ones((image.DEPTHS, 2, 8, 8), dtype=bool),
+                  "metric": np.ones((image.DEPTHS, 8), dtype=bool)}
+    reach = {family: [0, 0, 0] for family in FAMILIES}
 
     for index, mean in enumerate(set_means()):
         llr_mean = llr_mean_for(float(mean))
@@ -795,20 +975,33 @@ def generate(output, report=print, termination_path=TERMINATION_FILE):
         for three_bit in (False, True):
             bits = 3 if three_bit else 4
             count = 2 ** (bits - 1) - 1
+
+            # Uniform set, every entry given by its formula
+            family = f"uniform{bits}"
             table_set, step, offset = uniform_set(pmf, three_bit)
-            table_set.termination = termination[(f"uniform{bits}", index)]
-            table_set.stop = stops[(f"uniform{bits}", index)]
-            (output / f"uniform{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
-            report(f"set {index:2d} mean |v| {float(mean):6.2f}: uniform{bits} "
+            counts = check_reachable(f"{family}_{index:02d}", table_set, everywhere)
+            reach[family] = [total + part for total, part in zip(reach[family], counts)]
+            table_set.termination = termination[(family, index)]
+            table_set.stop = stops[(family, index)]
+            (output / f"{family}_{index:02d}.bin").write_bytes(image.pack(table_set))
+            report(f"set {index:2d} mean |v| {float(mean):6.2f}: {family} "
                    f"step {float(step):5.2f} offset {offset} "
                    f"thresholds {table_set.thresholds[:count]}")
-            table_set = ib_set(pmf, three_bit, codes, weights)
-            table_set.termination = termination[(f"ib{bits}", index)]
-            table_set.stop = stops[(f"ib{bits}", index)]
-            (output / f"ib{bits}_{index:02d}.bin").write_bytes(image.pack(table_set))
-            report(f"set {index:2d} mean |v| {float(mean):6.2f}: ib{bits} "
+
+            # Information-bottleneck set
+            family = f"ib{bits}"
+            table_set, placed = ib_set(pmf, three_bit, codes, weights)
+            counts = check_reachable(f"{family}_{index:02d}", table_set, placed)
+            reach[family] = [total + part for total, part in zip(reach[family], counts)]
+            table_set.termination = termination[(family, index)]
+            table_set.stop = stops[(family, index)]
+            (output / f"{family}_{index:02d}.bin").write_bytes(image.pack(table_set))
+            report(f"set {index:2d} mean |v| {float(mean):6.2f}: {family} "
                    f"at {float(snr_db):6.2f} dB thresholds {table_set.thresholds[:count]} "
-                   f"metric {[list(row[:count + 1]) for row in table_set.metric.tolist()]}")
+                   f"metric {table_set.metric.tolist()}")
+    for family in FAMILIES:
+        report(f"{family}: reachable f, g and metric entries of all sets "
+               f"{reach[family][0]}, {reach[family][1]}, {reach[family][2]}, all designed")
     report("stop bits by family: " + ", ".join(
         f"{family} {sum(int(stops[(family, index)].sum()) for index in range(SET_COUNT))}"
         for family in FAMILIES))

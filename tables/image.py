@@ -13,6 +13,8 @@ CODE_CLASSES = 9
 CHECKPOINTS = 3
 CRC_BYTE = 1008
 DISABLED_TERMINATION = 0xFFFF
+SHORTENED_VALUE = 511
+SHORTENED_MAGNITUDE = 7
 
 # Bit offsets of the fields
 MODE_BIT = 0
@@ -213,32 +215,27 @@ def load(path, check_crc=True):
 
 # Index arithmetic shared by the tests and models
 
-def clamp(table_set, magnitude):
-    return min(magnitude, 3) if table_set.three_bit else magnitude
-
-
 def quantize(table_set, value):
     """4-bit index (sign in bit 3) of one recovered 10-bit value"""
+    if value == SHORTENED_VALUE:
+        return SHORTENED_MAGNITUDE
     count = 3 if table_set.three_bit else 7
     magnitude = sum(1 for t in range(count) if abs(value) >= table_set.thresholds[t])
     return (8 if value < 0 else 0) | magnitude
 
 
 def f_index(table_set, depth, a, b):
-    sign = (a ^ b) & 8
-    magnitude = clamp(table_set, int(table_set.f[depth - 1, clamp(table_set, a & 7),
-                                                  clamp(table_set, b & 7)]))
-    return sign | magnitude
+    return ((a ^ b) & 8) | int(table_set.f[depth - 1, a & 7, b & 7])
 
 
 def g_index(table_set, depth, a, b, u):
     agree = int(((a >> 3) ^ u) == (b >> 3))
-    entry = int(table_set.g[depth - 1, agree, clamp(table_set, a & 7), clamp(table_set, b & 7)])
+    entry = int(table_set.g[depth - 1, agree, a & 7, b & 7])
     sign = (b >> 3) ^ (entry >> 3)
-    return (sign << 3) | clamp(table_set, entry & 7)
+    return (sign << 3) | (entry & 7)
 
 
 def penalty(table_set, depth, index, decision):
     if decision == (index >> 3):
         return 0
-    return int(table_set.metric[depth - 1][clamp(table_set, index & 7)])
+    return int(table_set.metric[depth - 1][index & 7])

@@ -257,24 +257,107 @@ def test_committed_images():
           and 0 < codes[0] and codes[-1] < 4096)
 
 
+def reachable_entries(table_set):
+    """Entries a decode can look up, found by following the magnitude sets from the channel"""
+    entries = {"f": np.zeros((9, 8, 8), dtype=bool), "g": np.zeros((9, 2, 8, 8), dtype=bool),
+               "metric": np.zeros((9, 8), dtype=bool)}
+    inputs = np.zeros(8, dtype=bool)
+    inputs[: 4 if table_set.three_bit else 8] = True
+    inputs[7] = True
+    for depth in range(9):
+        pair = inputs[:, None] & inputs[None, :]
+        entries["f"][depth] = pair
+        entries["g"][depth] = pair[None].repeat(2, axis=0)
+        outputs = np.zeros(8, dtype=bool)
+        outputs[table_set.f[depth][pair]] = True
+        outputs[table_set.g[depth][entries["g"][depth]] & 7] = True
+        entries["metric"][depth] = outputs
+        inputs = outputs
+    return entries
+
+
+def test_reachability():
+    # The generator's check against this one, and its refusal of an entry left undesigned
+    same = True
+    for kind in KINDS:
+        for index in (0, 7, 15):
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            theirs = gen_tables.reachable(table_set)
+            ours = reachable_entries(table_set)
+            same &= all(np.array_equal(theirs[key], ours[key]) for key in ours)
+    check("reachable entries follow the channel magnitudes of the mode", same)
+
+    table_set = image.load(IMAGES / "ib3_05.bin")
+    entries = reachable_entries(table_set)
+    full = {key: np.ones_like(value) for key, value in entries.items()}
+    refused = 0
+    holes = (("f", (0, 7, 2)), ("g", (0, 0, 7, 7)), ("metric", (2, int(table_set.f[2, 7, 7]))))
+    for kind, cell in holes:
+        placed = {key: value.copy() for key, value in full.items()}
+        placed[kind][cell] = False
+        try:
+            gen_tables.check_reachable("test", table_set, placed)
+        except RuntimeError:
+            refused += 1
+    unreachable = {key: value.copy() for key, value in full.items()}
+    unreachable["f"][0, 5, 5] = unreachable["g"][0, 1, 4, 6] = False
+    try:
+        gen_tables.check_reachable("test", table_set, unreachable)
+        passed = True
+    except RuntimeError:
+        passed = False
+    check("an undesigned reachable entry stops the generator, an unreachable one does not",
+          refused == len(holes) and passed, f"{refused} of {len(holes)} refused")
+
+
+def falling_lines(table, entries):
+    """Neighbouring reachable cells of an 8x8 table, along a row or a column, whose
+    value falls as the magnitude grows"""
+    falls = []
+    for first in range(8):
+        for line in ([(first, b) for b in range(8)], [(a, first) for a in range(8)]):
+            cells = [cell for cell in line if entries[cell]]
+            falls += [(low, high) for low, high in zip(cells, cells[1:])
+                      if table[high] < table[low]]
+    return falls
+
+
 def test_design():
     # Check the properties that every information-bottleneck set must have
     problems = []
     for kind in ("ib4", "ib3"):
-        classes = 4 if kind.endswith("3") else 8
         for index in range(gen_tables.SET_COUNT):
             table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
-            metric = table_set.metric[:, :classes]
+            entries = reachable_entries(table_set)
+            metric = table_set.metric
             if (np.any(np.diff(metric, axis=1) < 0) or metric.max() != gen_tables.METRIC_MAX
                     or metric.min() < 1):
                 problems.append(f"{kind}_{index:02d} metric {metric.tolist()}")
-            agree = table_set.g[:, 1, :classes, :classes]
-            if np.any(agree >> 3):
+            agree = table_set.g[:, 1]
+            if np.any((agree >> 3) & entries["g"][:, 1]):
                 problems.append(f"{kind}_{index:02d} agreeing g cell flips the sign")
-            if np.any(np.diff(agree & 7, axis=2) < 0):
-                problems.append(f"{kind}_{index:02d} agreeing g falls as |b| grows")
-    check("information-bottleneck sets have sane metrics and g tables", not problems,
-          str(problems[:4]))
+            for depth in range(9):
+                if falling_lines(agree[depth] & 7, entries["g"][depth, 1]):
+                    problems.append(f"{kind}_{index:02d} depth {depth + 1} agreeing g falls")
+                if falling_lines(table_set.f[depth], entries["f"][depth]):
+                    problems.append(f"{kind}_{index:02d} depth {depth + 1} f falls")
+    check("information-bottleneck sets have sane metrics, and f and agreeing g never fall "
+          "as a reachable magnitude grows", not problems, str(problems[:4]))
+
+    # Both modes carry eight magnitudes after the channel, and 3-bit sets quantize with
+    # three thresholds
+    problems = []
+    for kind in KINDS:
+        for index in range(gen_tables.SET_COUNT):
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            entries = reachable_entries(table_set)
+            if kind.endswith("3") and table_set.thresholds[3:] != [1023] * 4:
+                problems.append(f"{kind}_{index:02d} thresholds T4 to T7")
+            depth_one = [int(m) for m in np.flatnonzero(entries["metric"][0])]
+            if kind.startswith("ib") and depth_one != list(range(8)):
+                problems.append(f"{kind}_{index:02d} depth-1 outputs {depth_one}")
+    check("3-bit sets use T1 to T3 and every set reaches eight magnitudes after the channel",
+          not problems, str(problems[:4]))
 
     # Uniform sets repeat one table, information-bottleneck sets differ by depth
     same, differ = True, True
@@ -305,15 +388,13 @@ def quantize(table_set, values):
     count = 3 if table_set.three_bit else 7
     thresholds = np.asarray(table_set.thresholds[:count])
     magnitude = (np.abs(values)[:, None] >= thresholds[None, :]).sum(1)
+    magnitude = np.where(values == 511, 7, magnitude)
     return np.where(values < 0, 8, 0) | magnitude
 
 
 def lut_sc_decode(table_set, values, params):
     """Successive cancellation on 4-bit indices through the image tables"""
     u = np.zeros(params.N, dtype=np.int64)
-
-    def clamp(magnitude):
-        return np.minimum(magnitude, 3) if table_set.three_bit else magnitude
 
     def node(level, base, indices):
         if level == 0:
@@ -322,12 +403,11 @@ def lut_sc_decode(table_set, values, params):
         depth = params.n - level + 1
         half = 1 << (level - 1)
         a, b = indices[:half], indices[half:]
-        magnitude_a, magnitude_b = clamp(a & 7), clamp(b & 7)
-        left_in = ((a ^ b) & 8) | clamp(table_set.f[depth - 1][magnitude_a, magnitude_b])
+        left_in = ((a ^ b) & 8) | table_set.f[depth - 1][a & 7, b & 7]
         left = node(level - 1, base, left_in)
         agree = (((a >> 3) ^ left) == (b >> 3)).astype(np.int64)
-        entry = table_set.g[depth - 1][agree, magnitude_a, magnitude_b]
-        right_in = (((b >> 3) ^ (entry >> 3)) << 3) | clamp(entry & 7)
+        entry = table_set.g[depth - 1][agree, a & 7, b & 7]
+        right_in = (((b >> 3) ^ (entry >> 3)) << 3) | (entry & 7)
         right = node(level - 1, base + half, right_in)
         return np.concatenate([left ^ right, right])
 
@@ -386,6 +466,7 @@ def main():
     test_termination_file()
     test_fixed_point()
     test_committed_images()
+    test_reachability()
     test_design()
     test_decoding(rng)
     print(f"{results['passed']} passed, {results['failed']} failed")
