@@ -1167,18 +1167,21 @@ Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
     }
   }
 
-  // Thresholds by checkpoint, then set from 0 up: the smallest value that keeps every run of
-  // the class within its stop losses plus k thirds of the rest of its allowance
+  // Thresholds by checkpoint, then set from 0 up: the smallest value that ends no correct
+  // decode that the stop bits leave. Losses to a threshold fall on the frames nearest the 1%
+  // point, where they move the curve most, and a noise-only candidate's best metric lies below
+  // that of correct decodes, so the thresholds take none of the allowance.
   std::vector<long> stop_lost = lost;
   for (int c = 0; c < cbm::kNumClasses; c++) {
     for (int k = 0; k < 3; k++) {
       for (int set = 0; set < cbm::kNumSets; set++) {
         std::vector<int> values;
-        bool eligible = false;
+        bool eligible = false, covered = true;
         for (size_t r = 0; r < run_count; r++) {
           const Run &run = runs[r];
           if (run.code_class != c) continue;
           if ((calibration.stop[set][run.level_index] >> run.bucket) & 1) continue;
+          covered = covered && run.top_set[f] > set;
           int in_set = 0;
           for (const Sample &sample : run.samples[f]) {
             if (sample.set != set || sample.metric[k] < 0) continue;
@@ -1187,7 +1190,7 @@ Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
           }
           eligible = eligible || in_set >= kMinCodeSamples;
         }
-        if (!eligible || values.empty()) continue;
+        if (!eligible || !covered || values.empty()) continue;
         std::sort(values.begin(), values.end());
         values.erase(std::unique(values.begin(), values.end()), values.end());
 
@@ -1196,7 +1199,7 @@ Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
           for (size_t r = 0; r < run_count; r++) {
             const Run &run = runs[r];
             if (run.code_class != c) continue;
-            long budget = stop_lost[r] + (allowance[r] - stop_lost[r]) * (k + 1) / 3;
+            long budget = stop_lost[r];
             long extra = 0;
             for (const Sample &sample : run.samples[f])
               if (sample.set == set && sample.metric[k] > limit &&
