@@ -303,11 +303,13 @@ int run_frames(const Options &options) {
   return 0;
 }
 
-// Decoders of an accuracy run: float, then each family with termination on and off
+// Decoders of an accuracy run: float, then each LLR scale and family with termination on
+// and off
 struct Decoder {
   std::string name;
   size_t family = 0;
   bool open = false;
+  size_t scale = 0;
 };
 
 int run_accuracy(const Options &options) {
@@ -315,12 +317,24 @@ int run_accuracy(const Options &options) {
   if (options.snr.size() < 2 && options.points.empty()) usage("accuracy needs an SNR range");
   std::vector<std::vector<uint8_t>> open(families.size());
   for (size_t f = 0; f < families.size(); f++) open[f] = sweep::open_images(families[f].images);
-  std::vector<Decoder> decoders = {{"float", 0, false}};
-  for (size_t f = 0; f < families.size(); f++) {
-    decoders.push_back({families[f].name, f, false});
-    decoders.push_back({families[f].name + "-off", f, true});
+  std::vector<Decoder> decoders = {{"float", 0, false, 0}};
+  std::vector<double> factors;
+  for (size_t scale = 0; scale < options.scales.size(); scale++) {
+    factors.push_back(sweep::llr_factor(options.scales[scale]));
+    char suffix[16] = "";
+    if (options.scales[scale] != 0.0)
+      std::snprintf(suffix, sizeof(suffix), "/%g", options.scales[scale]);
+    for (size_t f = 0; f < families.size(); f++) {
+      decoders.push_back({families[f].name + suffix, f, false, scale});
+      decoders.push_back({families[f].name + "-off" + suffix, f, true, scale});
+    }
   }
-  double factor = sweep::llr_factor(options.scale_db);
+  std::string scale_text;
+  for (double scale_db : options.scales) {
+    char value[16];
+    std::snprintf(value, sizeof(value), "%s%+.1f", scale_text.empty() ? "" : ", ", scale_db);
+    scale_text += value;
+  }
 
   bool all_met = true;
   std::vector<Point> points = options.points;
@@ -333,12 +347,13 @@ int run_accuracy(const Options &options) {
     int a_len = config.a_len;
     sweep::Code code;
     if (!code_for(options, al, a_len, code, config.pbch)) continue;
-    std::printf("accuracy: %s, L=%d, %ld frames per point, seed %llu, LLR scale %+.1f dB, "
+    std::printf("accuracy: %s, L=%d, %ld frames per point, seed %llu, LLR scale %s dB, "
                 "%d threads\n",
                 config_name(code).c_str(), options.list_size, options.frames,
-                static_cast<unsigned long long>(options.seed), options.scale_db, options.threads);
+                static_cast<unsigned long long>(options.seed), scale_text.c_str(),
+                options.threads);
     std::printf("  Es/N0 dB");
-    for (const Decoder &decoder : decoders) std::printf("  %9s", decoder.name.c_str());
+    for (const Decoder &decoder : decoders) std::printf("  %10s", decoder.name.c_str());
     std::printf("  stopped\n");
     std::fflush(stdout);
 
@@ -364,14 +379,15 @@ int run_accuracy(const Options &options) {
         if (active[0] &&
             !float_correct(decode_float(code, options, llrs), payload, code.pbch ? 0 : rnti))
           errors[0]++;
-        std::vector<int8_t> quantized = sweep::to_int8(llrs, factor);
+        std::vector<std::vector<int8_t>> quantized;
+        for (double factor : factors) quantized.push_back(sweep::to_int8(llrs, factor));
         for (size_t d = 1; d < count; d++) {
           if (!active[d]) continue;
           const Decoder &decoder = decoders[d];
           const uint8_t *images =
               decoder.open ? open[decoder.family].data() : families[decoder.family].images.data();
-          cbm_result_t result =
-              decode_model(code, options, quantized, images, families[decoder.family].boundary);
+          cbm_result_t result = decode_model(code, options, quantized[decoder.scale], images,
+                                             families[decoder.family].boundary);
           if (!model_correct(result, payload, expected)) errors[d]++;
           if (is_stopped(result)) stopped++;
         }
@@ -383,13 +399,13 @@ int run_accuracy(const Options &options) {
       for (size_t d = 0; d < count; d++) {
         if (!active[d]) {
           bler[d].push_back(-1.0);
-          std::printf("  %9s", "-");
+          std::printf("  %10s", "-");
           continue;
         }
         double rate = static_cast<double>(errors[d]) / options.frames;
         bler[d].push_back(rate);
         below = below && rate < kBlerTarget / 2;
-        std::printf("  %9.5f", rate);
+        std::printf("  %10.5f", rate);
         bool reached = std::any_of(bler[d].begin(), bler[d].end(),
                                    [](double value) { return value >= kBlerTarget; });
         if (reached && rate < kBlerTarget / 4) active[d] = false;
@@ -407,24 +423,25 @@ int run_accuracy(const Options &options) {
       continue;
     }
     std::printf("  float: 1%% BLER at %.2f dB\n", reference);
-    for (size_t f = 0; f < families.size(); f++) {
+    for (size_t d = 1; d < count; d += 2) {
+      size_t f = decoders[d].family;
+      const std::string &name = decoders[d].name;
       double target = families[f].three_bit ? kGapTarget3 : kGapTarget4;
       double on = 0, off = 0;
-      bool on_found = crossing(snr_done, bler[1 + 2 * f], on);
-      bool off_found = crossing(snr_done, bler[2 + 2 * f], off);
+      bool on_found = crossing(snr_done, bler[d], on);
+      bool off_found = crossing(snr_done, bler[d + 1], off);
       char off_text[64] = "off not bracketed";
       if (off_found) std::snprintf(off_text, sizeof(off_text), "off %.2f dB", off - reference);
       if (!on_found) {
         std::printf("  %s: 1%% BLER not bracketed by the SNR range (%s): MISSED\n",
-                    families[f].name.c_str(), off_text);
+                    name.c_str(), off_text);
         all_met = false;
         continue;
       }
       bool met = on - reference <= target;
       all_met = all_met && met;
       std::printf("  %s: 1%% BLER at %.2f dB, gap on %.2f dB, %s, target %.1f dB: %s\n",
-                  families[f].name.c_str(), on, on - reference, off_text, target,
-                  met ? "met" : "MISSED");
+                  name.c_str(), on, on - reference, off_text, target, met ? "met" : "MISSED");
     }
     std::fflush(stdout);
   }

@@ -68,10 +68,12 @@ sweep-smoke: $(SWEEP)
 	$(SWEEP) calibrate $(SWEEP_OPTIONS) --mode 4 --lists 8 --scales 0,-1 --frames 200 \
 	  --point 4/140/0:3:1 --output $(SWEEP_BUILD)/termination_smoke.txt
 
-# 20,000 frames per point for the six codes of the accuracy table, both modes
+# 20,000 frames per point for the six codes of the accuracy table, both modes, the model at
+# the nominal LLR scale and 1 dB below it on the same frames
+SWEEP_ACCURACY_SCALES ?= 0,-1
 sweep-accuracy: $(SWEEP)
 	@echo "sweep: accuracy, $(SWEEP_FRAMES) frames per point"
-	$(SWEEP) accuracy $(SWEEP_OPTIONS) --frames $(SWEEP_FRAMES) \
+	$(SWEEP) accuracy $(SWEEP_OPTIONS) --frames $(SWEEP_FRAMES) --scales $(SWEEP_ACCURACY_SCALES) \
 	  $(addprefix --point ,$(SWEEP_ACCURACY_POINTS))
 
 # Early-termination share of noise-only candidates, estimated from the node schedule
