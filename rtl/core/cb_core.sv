@@ -127,7 +127,6 @@ module cb_core
   logic          [      NodeIdxW-1:0]                               node_addr;
   node_t                                                            node;
   info_t         [          MaxK-1:0]                               info;
-  logic                                                             mode3;
   logic          [     NumDepths-1:0][MetricTableW-1:0]             metric_tbl;
   logic          [NumCodeClasses-1:0][    TermSetW-1:0]             term_thr;
   logic          [        ClassW-1:0]                               code_class;
@@ -452,7 +451,6 @@ module cb_core
       .tcopy_row_i  (tcopy_row),
       .tcopy_data_i (tcopy_data),
       .swap_i       (swap),
-      .mode3_o      (mode3),
       .metric_tbl_o (metric_tbl),
       .term_thr_o   (term_thr),
       .n_log2_i     (n_log2),
@@ -487,7 +485,6 @@ module cb_core
       .node_addr_o  (node_addr),
       .node_i       (node),
       .info_i       (info),
-      .mode3_i      (mode3),
       .metric_tbl_i (metric_tbl),
       .term_thr_i   (term_thr),
       .op_valid_o   (op_valid),

@@ -47,7 +47,6 @@ module cb_dec
   node_t node;
   info_t [MaxK-1:0] info;
 
-  logic mode3;
   logic [NumDepths-1:0][MetricTableW-1:0] metric_tbl;
   logic [NumCodeClasses-1:0][TermSetW-1:0] term_thr;
   logic [ClassW-1:0] code_class;
@@ -98,7 +97,6 @@ module cb_dec
       .tcopy_row_i  (tcopy_row_i),
       .tcopy_data_i (tcopy_data_i),
       .swap_i       (swap_i),
-      .mode3_o      (mode3),
       .metric_tbl_o (metric_tbl),
       .term_thr_o   (term_thr),
       .n_log2_i     (n_log2),
@@ -133,7 +131,6 @@ module cb_dec
       .node_addr_o  (node_addr),
       .node_i       (node),
       .info_i       (info),
-      .mode3_i      (mode3),
       .metric_tbl_i (metric_tbl),
       .term_thr_i   (term_thr),
       .op_valid_o   (op_valid),

@@ -23,7 +23,6 @@ module cb_path
     input  node_t                                                      node_i,
     input  info_t   [          MaxK-1:0]                               info_i,
     // Active table fields
-    input  logic                                                       mode3_i,
     input  logic    [     NumDepths-1:0][MetricTableW-1:0]             metric_tbl_i,
     input  logic    [NumCodeClasses-1:0][    TermSetW-1:0]             term_thr_i,
     // PE array
@@ -135,13 +134,10 @@ module cb_path
     end
   end
 
-  // Fold the 3-bit clamp into a registered copy of the node's table
-  // The copy follows the plan's node one cycle behind, like the lane masks of the sequencer,
-  // so it is settled when the node's first indices reach the penalty and order units.
+  // Register the node's table one cycle behind the plan's node, like the lane masks of the
+  // sequencer, so it is settled when the node's first indices reach the penalty and order units.
   always_ff @(posedge clk_i) begin
-    for (int unsigned m = 0; m < MetricEntries; m++) begin
-      metric_tbl[m] <= (mode3_i && m > 3) ? node_metric[3] : node_metric[m];
-    end
+    metric_tbl <= node_metric;
   end
 
   // Keep the termination thresholds of the pair's code class

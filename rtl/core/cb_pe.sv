@@ -16,7 +16,6 @@ module cb_pe
     input  logic        [             127:0]                           tcopy_data_i,
     input  logic                                                       swap_i,
     // active table fields
-    output logic                                                       mode3_o,
     output metric_tbl_t [     NumDepths-1:0]                           metric_tbl_o,
     output term_thr_t   [NumCodeClasses-1:0]                           term_thr_o,
     // operations
@@ -87,7 +86,6 @@ module cb_pe
       .row_i       (tcopy_row_i),
       .data_i      (tcopy_data_i),
       .depth_i     (op_depth_i),
-      .mode3_o     (mode3_o),
       .metric_tbl_o(metric_tbl_o),
       .term_thr_o  (term_thr_o),
       .f_tbl_o     (f_tbl),

@@ -12,7 +12,6 @@ module cb_pe_tcopy
     input  logic        [     ImageRowW-1:0] row_i,
     input  logic        [      AxiDataW-1:0] data_i,
     input  logic        [        DepthW-1:0] depth_i,
-    output logic                             mode3_o,
     output metric_tbl_t [     NumDepths-1:0] metric_tbl_o,
     output term_thr_t   [NumCodeClasses-1:0] term_thr_o,
     output logic        [       FTableW-1:0] f_tbl_o,
@@ -27,26 +26,17 @@ module cb_pe_tcopy
   localparam int unsigned TailUsedW = TailThresholdBase + NumCodeClasses * ThresholdSetW;
   localparam int unsigned TailRows = (TailUsedW + RowW - 1) / RowW;
   localparam int unsigned TailLastW = TailUsedW - (TailRows - 1) * RowW;
-  localparam logic [MagW-1:0] Mode3Max = MagW'(3);
 
-  logic                                    mode3_active_q;
-  logic                                    mode3_idle_q;
-  logic                                    mode3_idle_next;
   logic [  TailUsedW-1:0]                  tail_active_q;
   logic [  TailUsedW-1:0]                  tail_idle_q;
   logic [  TailUsedW-1:0]                  tail_idle_next;
   logic [  NumDepths-1:0][DepthTableW-1:0] active_depths;
   logic [DepthTableW-1:0]                  depth_table;
-  logic [DepthTableW-1:0]                  depth_clamped;
 
-  // Store the used fields of each beat in the idle half. Beat 1, the quantizer
-  // thresholds and the reserved bits are dropped because nothing here reads them.
+  // Store the used fields of each beat in the idle half. Beats 0 and 1 (mode flag,
+  // thresholds and stop bits) are dropped because only the quantizer reads them.
   always_comb begin
-    mode3_idle_next = mode3_idle_q;
-    tail_idle_next  = tail_idle_q;
-    if (we_i && (row_i == ImageRowW'(0))) begin
-      mode3_idle_next = data_i[0];
-    end
+    tail_idle_next = tail_idle_q;
     for (int unsigned part = 0; part < TailRows - 1; part++) begin
       if (we_i && (row_i == ImageRowW'(TailFirstRow + part))) begin
         tail_idle_next[part*RowW+:RowW] = data_i;
@@ -62,13 +52,10 @@ module cb_pe_tcopy
   // cycle still lands in the half that becomes active.
   always_ff @(posedge clk_i) begin
     if (swap_i) begin
-      mode3_active_q <= mode3_idle_next;
-      mode3_idle_q   <= mode3_active_q;
-      tail_active_q  <= tail_idle_next;
-      tail_idle_q    <= tail_active_q;
+      tail_active_q <= tail_idle_next;
+      tail_idle_q   <= tail_active_q;
     end else begin
-      mode3_idle_q <= mode3_idle_next;
-      tail_idle_q  <= tail_idle_next;
+      tail_idle_q <= tail_idle_next;
     end
   end
 
@@ -104,8 +91,6 @@ module cb_pe_tcopy
     assign active_depths[depth] = table_active_q;
   end
 
-  assign mode3_o = mode3_active_q;
-
   for (genvar depth = 0; depth < NumDepths; depth++) begin : g_metric
     assign metric_tbl_o[depth] = tail_active_q[depth*MetricTableW+:MetricTableW];
   end
@@ -122,24 +107,8 @@ module cb_pe_tcopy
     end
   end
 
-  // Clamp the f and g magnitudes to 3 in 3-bit mode. The clamp sits here, on the table
-  // side of the LUTs, to keep it off the index path through the lanes.
-  always_comb begin
-    depth_clamped = depth_table;
-    for (int unsigned entry = 0; entry < FTableW / MagW; entry++) begin
-      if (mode3_active_q && (depth_table[entry*MagW+:MagW] > Mode3Max)) begin
-        depth_clamped[entry*MagW+:MagW] = Mode3Max;
-      end
-    end
-    for (int unsigned entry = 0; entry < GTableW / IndexW; entry++) begin
-      if (mode3_active_q && (depth_table[FTableW+entry*IndexW+:MagW] > Mode3Max)) begin
-        depth_clamped[FTableW+entry*IndexW+:MagW] = Mode3Max;
-      end
-    end
-  end
-
-  assign f_tbl_o = depth_clamped[FTableW-1:0];
-  assign g_tbl_o = depth_clamped[DepthTableW-1:FTableW];
+  assign f_tbl_o = depth_table[FTableW-1:0];
+  assign g_tbl_o = depth_table[DepthTableW-1:FTableW];
 
   `CB_ASSERT(RowInRange, we_i |-> (row_i < ImageRowW'(TableCopyRows)))
   `CB_ASSERT_KNOWN(WriteEnableKnown, we_i)

@@ -20,7 +20,6 @@ module cb_pe_tb;
   logic [               5:0]                   tcopy_row;
   logic [             127:0]                   tcopy_data;
   logic                                        swap;
-  logic                                        mode3;
   metric_tbl_t [NumDepths-1:0] metric_tbl;
   term_thr_t [NumCodeClasses-1:0] term_thr;
   logic [               3:0]                   n_log2;
@@ -47,7 +46,6 @@ module cb_pe_tb;
       .tcopy_row_i  (tcopy_row),
       .tcopy_data_i (tcopy_data),
       .swap_i       (swap),
-      .mode3_o      (mode3),
       .metric_tbl_o (metric_tbl),
       .term_thr_o   (term_thr),
       .n_log2_i     (n_log2),
@@ -142,9 +140,6 @@ module cb_pe_tb;
       sign = b[3] ^ entry[3];
       mag  = entry & 7;
     end
-    if (image_field(half, 0, 1) == 1 && mag > 3) begin
-      mag = 3;
-    end
     return {sign, 3'(mag)};
   endfunction
 
@@ -178,9 +173,6 @@ module cb_pe_tb;
       if (ref_res_known[path] && (res[path] !== ref_res[path])) begin
         fail($sformatf("path %0d result %h, expected %h", path, res[path], ref_res[path]));
       end
-    end
-    if (ref_row_known[ref_half][0] && (mode3 !== 1'(image_field(ref_half, 0, 1)))) begin
-      fail($sformatf("mode3 %b", mode3));
     end
     if (tail_known(ref_half)) begin
       int unsigned tail = TailFirstRow * ImageRowBits;
@@ -411,7 +403,8 @@ module cb_pe_tb;
         next_chan_row = cycle;
         for (int unsigned i = 0; i < PeWidth; i++) begin
           next_chan_data[i] = IndexW'($urandom);
-          if (image_mode3) next_chan_data[i][2] = 1'b0;
+          // Give 3-bit channel indices magnitudes 0 to 3, and 7 for a known bit
+          if (image_mode3 && next_chan_data[i][2:0] != 3'd7) next_chan_data[i][2] = 1'b0;
         end
       end
       tick();
