@@ -60,6 +60,7 @@ module cb_core
   logic                                                             fe_start_q;
   logic                                                             fe_done_q;
   logic                                                             fe_no_table_q;
+  logic                                                             fe_stop_q;
   logic          [       SetIdxW-1:0]                               fe_set_q;
   logic                                                             prep_pending_q;
   logic          [               7:0]                               fe_a_len;
@@ -71,18 +72,21 @@ module cb_core
   logic                                                             pair_accept;
   logic                                                             swap;
 
-  // Killed pairs
+  // Killed and stopped pairs
   logic                                                             fe_kill_q;
   logic                                                             fe_retire;
   logic                                                             dec_abort_q;
   logic                                                             plan_drop_q;
   logic                                                             plan_drop;
-  logic                                                             abort_valid_q;
-  logic          [               3:0]                               abort_rob_q;
-  tbl_snapshot_t                                                    abort_snap_q;
-  logic                                                             abort_lock_q;
-  logic                                                             show_abort;
-  core_result_t                                                     abort_result;
+  logic                                                             front_valid_q;
+  logic                                                             front_stop_q;
+  logic          [       SetIdxW-1:0]                               front_set_q;
+  logic          [               3:0]                               front_rob_q;
+  tbl_snapshot_t                                                    front_snap_q;
+  logic                                                             front_lock_q;
+  logic                                                             front_kill;
+  logic                                                             show_front;
+  core_result_t                                                     front_result;
 
   // Decoding pair and result
   logic                                                             dec_busy_q;
@@ -107,6 +111,7 @@ module cb_core
   logic                                                             quant_busy;
   logic                                                             quant_done;
   logic                                                             quant_no_table;
+  logic                                                             quant_stop;
   logic          [       SetIdxW-1:0]                               quant_set;
   logic                                                             chan_we;
   logic          [               3:0]                               chan_row;
@@ -191,6 +196,7 @@ module cb_core
       fe_start_q     <= 1'b0;
       fe_done_q      <= 1'b0;
       fe_no_table_q  <= 1'b0;
+      fe_stop_q      <= 1'b0;
       fe_set_q       <= '0;
       prep_pending_q <= 1'b0;
     end else begin
@@ -205,6 +211,7 @@ module cb_core
       if (quant_done) begin
         fe_done_q     <= 1'b1;
         fe_no_table_q <= quant_no_table;
+        fe_stop_q     <= quant_stop;
         fe_set_q      <= quant_set;
       end
       if (swap) begin
@@ -221,12 +228,13 @@ module cb_core
 
   // Swap the prepared halves in once the decoder and the result slot are free.
   // A no-table pair swaps too, so that its plan leaves the idle half, but it
-  // goes straight to the result slot without a decode.
-  assign swap = fe_done_q && !prep_pending_q && plan_ready && !dec_busy_q && !result_valid_q
-              && !fe_kill_q && !plan_drop_q;
+  // goes straight to the result slot without a decode. A stopped pair never swaps.
+  assign swap = fe_done_q && !fe_stop_q && !prep_pending_q && plan_ready && !dec_busy_q
+              && !result_valid_q && !fe_kill_q && !plan_drop_q;
 
   // Note a kill of the front-end pair, then stop its gather and table reads. It retires
-  // once the reads it was granted are back, so that none reaches the next pair.
+  // once the reads it was granted are back, so that none reaches the next pair. A stopped
+  // pair retires the same way, without waiting for the decoder.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fe_kill_q   <= 1'b0;
@@ -247,40 +255,50 @@ module cb_core
     end
   end
 
-  assign fe_retire = fe_kill_q && !rrec_busy && !quant_busy && !abort_valid_q
-                   && !(prep_pending_q && prep_ready);
+  assign fe_retire = (fe_kill_q || (fe_done_q && fe_stop_q)) && !rrec_busy && !quant_busy
+                   && !front_valid_q && !(prep_pending_q && prep_ready);
 
   // Drop a plan built for a killed pair, or withdraw its request if the plan never took it
   assign plan_drop = (fe_retire && prep_pending_q) || (plan_drop_q && plan_ready);
 
-  // Hold the aborted result of a front-end pair beside the result register
+  // Hold the aborted or stopped result of a front-end pair beside the result register.
+  // A kill turns a stopped result into an aborted one until the result is first offered.
+  assign front_kill = front_valid_q && front_stop_q && !show_front && kill_mask_i[front_rob_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_valid_q <= 1'b0;
-      abort_rob_q   <= '0;
-      abort_snap_q  <= '0;
-      abort_lock_q  <= 1'b0;
+      front_valid_q <= 1'b0;
+      front_stop_q  <= 1'b0;
+      front_set_q   <= '0;
+      front_rob_q   <= '0;
+      front_snap_q  <= '0;
+      front_lock_q  <= 1'b0;
     end else begin
-      abort_lock_q <= show_abort && !result_ready_i;
+      front_lock_q <= show_front && !result_ready_i;
       if (fe_retire) begin
-        abort_valid_q <= 1'b1;
-        abort_rob_q   <= fe_pair_q.rob_idx;
-        abort_snap_q  <= fe_pair_q.snap;
-      end else if (show_abort && result_ready_i) begin
-        abort_valid_q <= 1'b0;
+        front_valid_q <= 1'b1;
+        front_stop_q  <= !fe_kill_q;
+        front_set_q   <= fe_set_q;
+        front_rob_q   <= fe_pair_q.rob_idx;
+        front_snap_q  <= fe_pair_q.snap;
+      end else if (show_front && result_ready_i) begin
+        front_valid_q <= 1'b0;
+      end else if (front_kill) begin
+        front_stop_q <= 1'b0;
       end
     end
   end
 
   always_comb begin
-    abort_result            = '0;
-    abort_result.status     = STATUS_ABORTED;
-    abort_result.rnti_idx   = RntiIdxNone;
-    abort_result.generation = abort_snap_q.generation;
+    front_result            = '0;
+    front_result.status     = front_stop_q ? STATUS_EARLY_TERM : STATUS_ABORTED;
+    front_result.rnti_idx   = RntiIdxNone;
+    front_result.set        = front_stop_q ? front_set_q : '0;
+    front_result.generation = front_snap_q.generation;
   end
 
   // Keep offering whichever result was offered first until it is taken
-  assign show_abort = abort_valid_q && (abort_lock_q || !result_valid_q);
+  assign show_front = front_valid_q && (front_lock_q || !result_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,17 +358,17 @@ module cb_core
       result_q.payload    <= path_payload;
       result_rob_q        <= dec_q.rob_idx;
       result_snap_q       <= dec_q.snap;
-    end else if (result_valid_q && result_ready_i && !show_abort) begin
+    end else if (result_valid_q && result_ready_i && !show_front) begin
       result_valid_q <= 1'b0;
     end
   end
 
-  assign result_valid_o = result_valid_q || abort_valid_q;
-  assign result_rob_idx_o = show_abort ? abort_rob_q : result_rob_q;
-  assign result_o = show_abort ? abort_result : result_q;
+  assign result_valid_o = result_valid_q || front_valid_q;
+  assign result_rob_idx_o = show_front ? front_rob_q : result_rob_q;
+  assign result_o = show_front ? front_result : result_q;
   assign release_valid_o = result_valid_o && result_ready_i;
-  assign release_snap_o = show_abort ? abort_snap_q : result_snap_q;
-  assign busy_o = fe_busy_q || dec_busy_q || result_valid_q || abort_valid_q || plan_drop_q;
+  assign release_snap_o = show_front ? front_snap_q : result_snap_q;
+  assign busy_o = fe_busy_q || dec_busy_q || result_valid_q || front_valid_q || plan_drop_q;
 
   cb_rrec u_rrec (
       .clk_i             (clk_i),
@@ -391,9 +409,12 @@ module cb_core
       .forced_set_i (fe_pair_q.forced_set),
       .al_log2_i    (fe_al_log2),
       .n_log2_i     (fe_n_log2),
+      .pbch_i       (fe_pair_q.pbch),
+      .k_i          (fe_k),
       .busy_o       (quant_busy),
       .done_o       (quant_done),
       .no_table_o   (quant_no_table),
+      .stop_o       (quant_stop),
       .set_o        (quant_set),
       .beat_valid_i (beat_valid),
       .beat_llr_i   (beat_llr),
@@ -509,6 +530,27 @@ module cb_core
   );
 
   // Handshake and sequence checks
+`ifndef CB_ASSERT_OFF
+  logic [15:0] held_rob_q;
+
+  // Track the reorder indices of the pairs that the core holds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_rob_q <= '0;
+    end else begin
+      if (release_valid_o) begin
+        held_rob_q[result_rob_idx_o] <= 1'b0;
+      end
+      if (pair_accept) begin
+        held_rob_q[pair_i.rob_idx] <= 1'b1;
+      end
+    end
+  end
+`endif
+
+  `CB_ASSERT(PairTakenOnce, pair_accept |-> !held_rob_q[pair_i.rob_idx])
+  `CB_ASSERT(OneResultPerPair, result_valid_o |-> held_rob_q[result_rob_idx_o])
+  `CB_ASSERT(ResultsOfTwoPairs, front_valid_q && result_valid_q |-> front_rob_q != result_rob_q)
   `CB_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o)
                          && $stable(result_rob_idx_o))
   `CB_ASSERT(ReleaseWithResult, release_valid_o |-> result_valid_o && result_ready_i)
@@ -523,7 +565,11 @@ module cb_core
   `CB_ASSERT(RetireWhenDrained, fe_retire |-> fe_busy_q && !gather_req_o && !tbl_req_o)
   `CB_ASSERT(OneDropPending, fe_retire && !prep_pending_q |-> !plan_drop_q)
   `CB_ASSERT(NoSwapOfKilledPair, swap |-> !fe_kill_q)
-  `CB_ASSERT(AbortHeld, show_abort && !result_ready_i |=> show_abort)
+  `CB_ASSERT(FrontResultHeld, show_front && !result_ready_i |=> show_front && $stable(front_result))
+  `CB_ASSERT(StopNeverSwaps, swap |-> !fe_stop_q)
+  `CB_ASSERT(StopRetiresOnce, fe_retire |-> !front_valid_q)
+  `CB_ASSERT(StopAfterSetChoice,
+             quant_done && quant_stop |-> !fe_pair_q.force_set && !quant_no_table)
   `CB_ASSERT(PairNotWhileKilled, pair_accept |-> !fe_kill_q)
   `CB_ASSERT_KNOWN(PairReadyKnown, pair_ready_o)
   `CB_ASSERT_KNOWN(ResultValidKnown, result_valid_o)

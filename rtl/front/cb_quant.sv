@@ -15,9 +15,12 @@ module cb_quant
     input  logic          [    SetIdxW-1:0]                  forced_set_i,
     input  logic          [            2:0]                  al_log2_i,
     input  logic          [            3:0]                  n_log2_i,
+    input  logic                                             pbch_i,
+    input  logic          [         KW-1:0]                  k_i,
     output logic                                             busy_o,
     output logic                                             done_o,
     output logic                                             no_table_o,
+    output logic                                             stop_o,
     output logic          [    SetIdxW-1:0]                  set_o,
     // beats and recovered values from cb_rrec
     input  logic                                             beat_valid_i,
@@ -56,6 +59,9 @@ module cb_quant
   localparam int unsigned MinLog2N = 5;
   localparam int unsigned LastCopyRow = TableCopyRows - 1;
   localparam int unsigned OutstandingW = 3;
+  localparam int unsigned StopPosW = $clog2(StopLevels * StopLevelFieldW);
+  localparam logic [RecW-1:0] ShortenedValue = RecW'((1 << (RecW - 1)) - 1);
+  localparam logic [MagW-1:0] KnownMagnitude = '1;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -63,6 +69,7 @@ module cb_quant
     StCompare,
     StCount,
     StDecide,
+    StStop,
     StPrepare
   } state_e;
 
@@ -80,6 +87,10 @@ module cb_quant
   logic      [              3:0]               n_log2_q;
   logic                                        force_set_q;
   logic      [      SetIdxW-1:0]               forced_set_q;
+  logic      [     StopPosW-1:0]               stop_pos_q;
+  logic      [     StopPosW-1:0]               stop_pos;
+  logic      [  StopBucketW-1:0]               stop_bucket;
+  logic      [              2:0]               stop_level;
 
   // Statistics
   logic                                        beat_valid_q;
@@ -100,6 +111,13 @@ module cb_quant
   logic      [     BankIdxW-1:0]               set_bank;
   logic      [  LoadSerialW-1:0]               set_serial;
   logic                                        copy_held;
+  logic                                        copy_start;
+
+  // Stop bit
+  logic                                        stop_checked_q;
+  logic                                        stop_known_q;
+  logic                                        stop_q;
+  logic                                        stop_fetch;
 
   // Table copy
   half_tag_t                                   idle_tag_q;
@@ -130,6 +148,11 @@ module cb_quant
   logic                                        prepare_complete;
   logic                                        kill_drained;
 
+  // Find the stop bit of the pair's level and K bucket in image row 1
+  assign stop_level  = pbch_i ? 3'(StopLevelPbch) : al_log2_i;
+  assign stop_bucket = StopBucketW'((k_i - KW'(StopMinK)) >> $clog2(StopBucketStep));
+  assign stop_pos    = StopPosW'(stop_level) * StopPosW'(StopLevelFieldW) + StopPosW'(stop_bucket);
+
   // Latch the pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,11 +160,13 @@ module cb_quant
       n_log2_q     <= 4'(MinLog2N);
       force_set_q  <= 1'b0;
       forced_set_q <= '0;
+      stop_pos_q   <= '0;
     end else if (start_i) begin
       al_log2_q    <= al_log2_i;
       n_log2_q     <= n_log2_i;
       force_set_q  <= force_set_i;
       forced_set_q <= forced_set_i;
+      stop_pos_q   <= stop_pos;
     end
   end
 
@@ -231,6 +256,30 @@ module cb_quant
   assign copy_held  = idle_tag_q.valid && (idle_tag_q.bank == set_bank)
                      && (idle_tag_q.serial == set_serial);
 
+  // A set chosen from the sum reads its stop bit first, a forced set never stops
+  assign stop_fetch = (state_q == StDecide) && set_mapped && !force_set_q && !stop_checked_q;
+  assign copy_start = (state_q == StDecide) && set_mapped && !stop_fetch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_checked_q <= 1'b0;
+      stop_known_q   <= 1'b0;
+      stop_q         <= 1'b0;
+    end else if (start_i) begin
+      stop_checked_q <= 1'b0;
+      stop_known_q   <= 1'b0;
+      stop_q         <= 1'b0;
+    end else begin
+      if (stop_fetch) begin
+        stop_checked_q <= 1'b1;
+      end
+      if ((state_q == StStop) && tbl_rvalid_i && !kill_i) begin
+        stop_known_q <= 1'b1;
+        stop_q       <= tbl_rdata_i[stop_pos_q];
+      end
+    end
+  end
+
   // Sequence the pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,11 +303,19 @@ module cb_quant
         StCount:   state_q <= StDecide;
         StDecide: begin
           no_table_q <= !set_mapped;
-          if (set_mapped) begin
-            state_q <= StPrepare;
-          end else begin
+          if (!set_mapped) begin
             state_q <= StIdle;
             done_q  <= 1'b1;
+          end else if (stop_fetch) begin
+            state_q <= StStop;
+          end else begin
+            state_q <= StPrepare;
+          end
+        end
+        StStop: begin
+          if (stop_known_q) begin
+            state_q <= stop_q ? StIdle : StDecide;
+            done_q  <= stop_q;
           end
         end
         StPrepare: begin
@@ -281,6 +338,7 @@ module cb_quant
   assign busy_o     = (state_q != StIdle) || done_q;
   assign done_o     = done_q;
   assign no_table_o = no_table_q;
+  assign stop_o     = stop_q;
   assign set_o      = set_q;
 
   // Fetch the table rows into the idle copy
@@ -292,14 +350,18 @@ module cb_quant
       fetch_serial_q <= '0;
     end else if (kill_i) begin
       fetch_req_q <= 1'b0;
-    end else if ((state_q == StDecide) && set_mapped && !copy_held) begin
+    end else if (stop_fetch) begin
+      fetch_req_q  <= 1'b1;
+      fetch_row_q  <= ImageRowW'(StopMaskRow);
+      fetch_bank_q <= set_bank;
+    end else if (copy_start && !copy_held) begin
       fetch_req_q    <= 1'b1;
       fetch_row_q    <= '0;
       fetch_bank_q   <= set_bank;
       fetch_serial_q <= set_serial;
     end else if (tbl_req_o && tbl_gnt_i) begin
       fetch_row_q <= fetch_row_q + 1'b1;
-      if (fetch_row_q == ImageRowW'(LastCopyRow)) begin
+      if ((state_q == StStop) || (fetch_row_q == ImageRowW'(LastCopyRow))) begin
         fetch_req_q <= 1'b0;
       end
     end
@@ -327,7 +389,7 @@ module cb_quant
       resp_row_q         <= '0;
       fetch_done_q       <= copy_held;
       thresholds_ready_q <= copy_held;
-    end else if (tbl_rvalid_i) begin
+    end else if (tbl_rvalid_i && (state_q != StStop)) begin
       resp_row_q <= resp_row_q + 1'b1;
       if (resp_row_q == '0) begin
         thresholds_ready_q <= 1'b1;
@@ -344,7 +406,7 @@ module cb_quant
       tcopy_we_q  <= 1'b0;
       tcopy_row_q <= '0;
     end else begin
-      tcopy_we_q <= tbl_rvalid_i;
+      tcopy_we_q <= tbl_rvalid_i && (state_q != StStop);
       if (tbl_rvalid_i) begin
         tcopy_row_q <= resp_row_q;
       end
@@ -370,16 +432,16 @@ module cb_quant
       idle_tag_q   <= active_tag_q;
       active_tag_q <= idle_tag_q;
     end else begin
-      if ((state_q == StDecide) && set_mapped && !copy_held) begin
+      if (copy_start && !copy_held) begin
         idle_tag_q.valid <= 1'b0;
       end
-      if (tbl_rvalid_i && (resp_row_q == '0)) begin
+      if (tbl_rvalid_i && (state_q != StStop) && (resp_row_q == '0)) begin
         idle_tag_q.mode3 <= tbl_rdata_i[0];
         for (int unsigned t = 0; t < NumThresholds; t++) begin
           idle_tag_q.threshold[t] <= tbl_rdata_i[ThresholdBase+ThresholdW*t+:ThresholdW];
         end
       end
-      if (tbl_rvalid_i && (resp_row_q == ImageRowW'(LastCopyRow))) begin
+      if (tbl_rvalid_i && (state_q != StStop) && (resp_row_q == ImageRowW'(LastCopyRow))) begin
         idle_tag_q.valid  <= 1'b1;
         idle_tag_q.bank   <= fetch_bank_q;
         idle_tag_q.serial <= fetch_serial_q;
@@ -455,12 +517,16 @@ module cb_quant
 
   assign kill_drained = (outstanding_q == '0) && !read_active_q && !rd_valid_i;
 
-  // Count the thresholds that the magnitude reaches
+  // Count the thresholds that the magnitude reaches. A shortened position (+511) is a
+  // known bit and takes the top magnitude in both modes, whatever the thresholds.
   function automatic logic [IndexW-1:0] quantize(
       input logic [RecW-1:0] value, input logic three_bit,
       input logic [NumThresholds-1:0][ThresholdW-1:0] limit);
     logic [RecW-1:0] value_magnitude;
     logic [MagW-1:0] reached;
+    if (value == ShortenedValue) begin
+      return {1'b0, KnownMagnitude};
+    end
     value_magnitude = value[RecW-1] ? RecW'(-$signed(value)) : value;
     reached = '0;
     for (int unsigned t = 0; t < NumThresholds; t++) begin
@@ -479,6 +545,12 @@ module cb_quant
                           && $stable(tbl_bank_o)))
   `CB_ASSERT(ResponseExpected, tbl_rvalid_i |-> (outstanding_q != '0) || (tbl_req_o && tbl_gnt_i))
   `CB_ASSERT(ReadReturnExpected, rd_valid_i |-> (state_q == StPrepare))
+  `CB_ASSERT(StopOnlyChosen, done_o && stop_o |-> !force_set_q && !no_table_o)
+  `CB_ASSERT(StopReadAlone,
+             (state_q == StStop) && tbl_req_o |-> (tbl_row_o == ImageRowW'(StopMaskRow)))
+  `CB_ASSERT(NoCopyWhileStopping, (state_q == StStop) |-> !tcopy_we_o && !chan_we_o && !rd_valid_o)
+  `CB_ASSERT(StopPositionInRange,
+             start_i |-> (32'(stop_bucket) < StopBuckets) && (32'(stop_level) < StopLevels))
   `CB_ASSERT(KillStopsRequests, kill_i |-> !tbl_req_o)
   `CB_ASSERT(NoDoneAfterKill, kill_i |=> !done_o)
   `CB_ASSERT(BeatsOnlyWhileSumming, beat_valid_i |-> (state_q == StSum) || start_i)

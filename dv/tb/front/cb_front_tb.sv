@@ -54,6 +54,8 @@ module cb_front_tb;
   logic [UnitW-1:0] first_unit;
   logic [2:0] al_log2;
   logic [3:0] n_log2;
+  logic pbch;
+  logic [KW-1:0] k_value;
   rm_mode_e rm_mode;
   tbl_snapshot_t snap;
   logic force_set;
@@ -81,6 +83,7 @@ module cb_front_tb;
   logic quant_busy;
   logic quant_done;
   logic no_table;
+  logic stop;
   logic [SetIdxW-1:0] set;
   logic tbl_req;
   logic tbl_gnt;
@@ -112,7 +115,9 @@ module cb_front_tb;
   logic [IndexW-1:0] exp_index[MaxN];
   int exp_set;
   bit exp_no_table;
+  bit exp_stop;
   bit exp_copy;
+  int table_reads;
   int exp_bank;
   int chan_rows_expected;
   int chan_writes[MaxN/PeWidth];
@@ -133,6 +138,9 @@ module cb_front_tb;
   int mode_count[3];
   int n_count[10];
   int no_table_count;
+  int stop_count;
+  int forced_stop_count;
+  int known_count[2];
   int skip_count;
   int worst_cycles[5];
 
@@ -175,9 +183,12 @@ module cb_front_tb;
       .forced_set_i (forced_set),
       .al_log2_i    (al_log2),
       .n_log2_i     (n_log2),
+      .pbch_i       (pbch),
+      .k_i          (k_value),
       .busy_o       (quant_busy),
       .done_o       (quant_done),
       .no_table_o   (no_table),
+      .stop_o       (stop),
       .set_o        (set),
       .beat_valid_i (beat_valid),
       .beat_llr_i   (beat_llr),
@@ -256,9 +267,10 @@ module cb_front_tb;
 
   // Check the writes into the idle halves as they happen
   always @(posedge clk) begin
+    if (rst_n && tbl_req && tbl_gnt) table_reads++;
     if (rst_n && chan_we) begin
       checks++;
-      if (!pair_live || exp_no_table || (int'(chan_row) >= chan_rows_expected)) begin
+      if (!pair_live || exp_no_table || exp_stop || (int'(chan_row) >= chan_rows_expected)) begin
         $error("unexpected channel write, row %0d", chan_row);
         errors++;
       end else begin
@@ -338,6 +350,12 @@ module cb_front_tb;
     if ($urandom_range(3) == 0) begin
       image[bank][0][16+10*(NumThresholds-1)+:10] = 10'($urandom_range(510, 512));
     end
+    // Clear the stop bits of some images, set them sparsely or densely in the others
+    unique case ($urandom_range(3))
+      0: image[bank][1] = '0;
+      1: image[bank][1] &= {$urandom, $urandom, $urandom, $urandom};
+      default: ;
+    endcase
     bank_serial[bank] = bank_serial[bank] + 1'b1;
   endtask
 
@@ -363,9 +381,13 @@ module cb_front_tb;
     int cycles;
     bit mapped;
     int threshold[NumThresholds];
+    int stop_level;
+    int stop_bucket;
+    bit stop_bit;
 
     // Choose the code
     kind = $urandom_range(9);
+    pbch = (kind == 0);
     if (kind == 0) begin
       al_log2 = 3;
       k = 56;
@@ -376,6 +398,7 @@ module cb_front_tb;
       k = a_prime + 24;
     end
     e = LlrsPerUnit << al_log2;
+    k_value = KW'(k);
     n = ref_n_log2(k, e);
     checks++;
     if (code_n_log2(
@@ -467,10 +490,18 @@ module cb_front_tb;
     mapped = snap.set_valid[exp_set];
     exp_no_table = !mapped;
     exp_bank = snap.set_bank[exp_set];
-    exp_copy = mapped && !(tag_valid[idle_half] && (tag_bank[idle_half] == exp_bank)
-                           && (tag_serial[idle_half] == bank_serial[exp_bank]));
+
+    // Stop bit S[l][b] of the chosen image, l from the level (5 for PBCH), b = (K - 36) / 8
+    stop_level = pbch ? 5 : int'(al_log2);
+    stop_bucket = (k - 36) / 8;
+    stop_bit = image[exp_bank][1][20*stop_level+stop_bucket];
+    exp_stop = mapped && !force_set && stop_bit;
+    if (mapped && force_set && stop_bit) forced_stop_count++;
+    exp_copy = mapped && !exp_stop && !(tag_valid[idle_half] && (tag_bank[idle_half] == exp_bank)
+                                        && (tag_serial[idle_half] == bank_serial[exp_bank]));
     if (exp_no_table) no_table_count++;
-    if (mapped && !exp_copy) skip_count++;
+    if (exp_stop) stop_count++;
+    if (mapped && !exp_stop && !exp_copy) skip_count++;
 
     // Reference rate recovery of 3GPP TS 38.212, 5.4.1, in the y domain
     for (int i = 0; i < (1 << n); i++) y[i] = (rm_mode == RM_SHORTEN) ? 511 : 0;
@@ -496,12 +527,18 @@ module cb_front_tb;
       for (int t = 0; t < (mode3 ? 3 : NumThresholds); t++) begin
         if (((d[i] < 0) ? -d[i] : d[i]) >= threshold[t]) magnitude++;
       end
+      // A shortened position is a known bit, magnitude 7 in both modes
+      if (d[i] == 511) begin
+        magnitude = 7;
+        if (!exp_no_table && !exp_stop) known_count[mode3]++;
+      end
       exp_index[i] = {d[i] < 0, 3'(magnitude)};
     end
     chan_rows_expected = (1 << n) / PeWidth;
     foreach (chan_writes[r]) chan_writes[r] = 0;
     foreach (tcopy_writes[r]) tcopy_writes[r] = 0;
     gather_done_count = 0;
+    table_reads = 0;
 
     // Start both units in one cycle, as the core does. The pair after the
     // reset starts in the first cycle out of reset.
@@ -539,9 +576,13 @@ module cb_front_tb;
 
     // Check the outcome
     checks++;
-    if (no_table !== exp_no_table || int'(set) != exp_set) begin
-      $error("test %0d: set %0d no-table %0d, expected set %0d no-table %0d", test, set, no_table,
-             exp_set, exp_no_table);
+    if (no_table !== exp_no_table || int'(set) != exp_set || stop !== exp_stop) begin
+      $error("test %0d: set %0d no-table %0d stop %0d, expected set %0d no-table %0d stop %0d",
+             test, set, no_table, stop, exp_set, exp_no_table, exp_stop);
+      errors++;
+    end
+    if (table_reads != ((mapped && !force_set) ? 1 : 0) + (exp_copy ? TableCopyRows : 0)) begin
+      $error("test %0d: %0d table reads", test, table_reads);
       errors++;
     end
     if (gather_done_count != 1) begin
@@ -549,7 +590,7 @@ module cb_front_tb;
       errors++;
     end
     for (int r = 0; r < MaxN / PeWidth; r++) begin
-      if (chan_writes[r] != ((!exp_no_table && r < chan_rows_expected) ? 1 : 0)) begin
+      if (chan_writes[r] != ((!exp_no_table && !exp_stop && r < chan_rows_expected) ? 1 : 0)) begin
         $error("test %0d: channel row %0d written %0d times", test, r, chan_writes[r]);
         errors++;
       end
@@ -561,9 +602,13 @@ module cb_front_tb;
       end
     end
 
-    // Swap the halves as the core does after every pair
+    // Swap the halves as the core does after every pair that it does not stop
     @(negedge clk);
     pair_live = 1'b0;
+    if (exp_stop) begin
+      done_pairs++;
+      return;
+    end
     if (exp_copy) begin
       tag_valid[idle_half]  = 1'b1;
       tag_bank[idle_half]   = exp_bank;
@@ -581,6 +626,9 @@ module cb_front_tb;
     checks = 0;
     done_pairs = 0;
     no_table_count = 0;
+    stop_count = 0;
+    forced_stop_count = 0;
+    known_count = '{default: 0};
     skip_count = 0;
     mode_count = '{default: 0};
     n_count = '{default: 0};
@@ -591,6 +639,8 @@ module cb_front_tb;
     first_unit = '0;
     al_log2 = '0;
     n_log2 = 4'd5;
+    pbch = 1'b0;
+    k_value = KW'(StopMinK);
     rm_mode = RM_REPETITION;
     snap = '0;
     force_set = 1'b0;
@@ -625,6 +675,12 @@ module cb_front_tb;
         "cb_front_tb: modes repetition %0d puncture %0d shorten %0d, no-table %0d, copy skipped %0d",
         mode_count[RM_REPETITION], mode_count[RM_PUNCTURE], mode_count[RM_SHORTEN], no_table_count,
         skip_count);
+    $display("cb_front_tb: stopped %0d, forced past a stop bit %0d, known bits 4-bit %0d 3-bit %0d",
+             stop_count, forced_stop_count, known_count[0], known_count[1]);
+    if (stop_count == 0 || forced_stop_count == 0 || known_count[0] == 0 || known_count[1] == 0) begin
+      $error("cb_front_tb: the pairs reached too few cases");
+      errors++;
+    end
     $display("cb_front_tb: N 32 %0d, 64 %0d, 128 %0d, 256 %0d, 512 %0d", n_count[5], n_count[6],
              n_count[7], n_count[8], n_count[9]);
     $display("cb_front_tb: worst front-end cycles by level 1, 2, 4, 8, 16: %0d %0d %0d %0d %0d",
