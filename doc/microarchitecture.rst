@@ -52,7 +52,7 @@ Unit tree
    * - ``cb_core``
      - ``core/cb_core.sv``
      - pair hand-over, front-end and decoder sequencing, kills, result register
-     - one pair descriptor, one result, one aborted result
+     - one pair descriptor, one result, one aborted or stopped result
      - ``NUM_CORES``
    * - ``cb_rrec``
      - ``front/cb_rrec.sv``
@@ -61,7 +61,7 @@ Unit tree
      - one per core
    * - ``cb_quant``
      - ``front/cb_quant.sv``
-     - magnitude sum, set choice, table fetch, quantizer
+     - magnitude sum, set choice, stop bit, table fetch, quantizer
      - tags of the two table-copy halves
      - one per core
    * - ``cb_plan``
@@ -118,7 +118,7 @@ A pair passes through the block in the following steps.
 2. ``cb_llr_in`` writes each accepted beat, one cycle later, into the slot that its fill took. The job at the head of the queue binds a complete fill with its tag.
 3. ``cb_sched`` fetches the head job's candidates into a two-entry buffer and walks each size mask, lowest size first, at most one pair a cycle. The pair register holds the pair until it leaves. A valid pair is dispatched to a free online core, chosen round-robin, when a reorder entry is free. The dispatched descriptor carries the table snapshot that ``cb_tbl`` presents in that cycle. An invalid pair takes a reorder entry that is already complete and goes to no core.
 4. The core's ``cb_rrec`` requests the candidate's 7 x level beats through the gather port and accumulates them into the d-domain store, while ``cb_quant`` sums their magnitudes. ``cb_plan`` builds the code plan in its idle half at the same time.
-5. ``cb_quant`` chooses the set, copies the set's table rows from the table store into the PE array's idle table half, then reads the recovered values one row of 32 a cycle and writes their indices into the idle channel half.
+5. ``cb_quant`` chooses the set and, unless the set was forced, reads the set's stop bit for the pair. A stopped pair ends here (see Stopped pairs under Decoder core). Otherwise ``cb_quant`` copies the set's table rows from the table store into the PE array's idle table half, then reads the recovered values one row of 32 a cycle and writes their indices into the idle channel half.
 6. When the front end is done, the plan is ready, the decoder is idle and the result register is empty, the core swaps all idle halves in (``swap``) and starts ``cb_path``. The front end then takes the next pair while this one decodes.
 7. ``cb_path`` drives the PE array node by node, and its result goes to the core's result register, which writes it into the pair's reorder entry.
 8. The reorder buffer hands complete entries to ``cb_out`` in pair order. ``cb_out`` packs them into bursts, and ``RING_WR`` advances when a burst's write response arrives.
@@ -260,12 +260,17 @@ Decoder core
 
 A core holds one pair in its front end and one in its decoder. The front end, the plan, the channel memory and the table copy have an active half, read by the decoder, and an idle half, written for the next pair. The ``swap`` pulse exchanges them. A no-table pair swaps as well, so that its plan leaves the idle half, but it goes straight to the result register. The result register is released by the reorder buffer in the cycle it is valid, and the same handshake returns the pair's snapshot to the reference counts.
 
+Stopped pairs
+   A pair whose set was chosen from its magnitude sum and whose stop bit is set never swaps. It retires from the front end like a killed pair (see Kill below) as soon as ``cb_quant`` reports the stop, its reads are back and the front result register is free. That register then holds status early-terminated, RNTI index 0xF, the chosen set and the generation, with metric, cycle count, RNTI value and payload 0. The plan built for the pair is dropped, and the front end takes its next pair at once, so a stopped pair never waits for the decode ahead of it and its result usually leaves the core before that decode's result. The reorder buffer restores the pair order.
+
+   The result register and the front result register are offered on the one result port. When both are full, the one that was offered first stays on the port until it is taken, and the other waits. A stopped result is never dropped or offered twice, also while ``result_ready_i`` is low, and its snapshot release goes with its hand-over like that of any result. A kill that reaches a stopped result before it is first offered turns it into an aborted result (set 0). Once offered, the result is held unchanged until it is taken. Assertions check that the core takes each reorder index once, offers a result only for a pair that it holds, never holds two results of one pair, keeps an offered result stable and never swaps a stopped pair in.
+
 Kill
    ``kill_mask_i`` holds one bit per reorder index, and the core compares it with the reorder index of its front-end pair and of its decoder pair. Both compares are registered, so a kill takes effect one cycle after its bit rises. A pair whose result is already in the result register keeps it, and so does a decode that finishes in the cycle the registered kill arrives.
 
    A killed decoder pair ends through ``abort_i`` of the sequencer, which leaves the walk the same way an early stop does (``StDone``, payload cleared, operations, forks and sorts dropped) but reports status aborted with metric 0. The result then takes the normal path, with set 0 and the cycle count reached so far.
 
-   A killed front-end pair stops its gather and table requests at once. ``cb_rrec`` counts the gather reads it was granted, drops their responses as they arrive and, if the gather was still open, signals ``gather_done_o`` once the last of them is back. ``cb_quant`` waits for its table reads and row reads in the same way and returns to ``StIdle`` without a done. The pair then retires into a second result register beside the first, which carries the aborted status, the reorder index and the generation, so that a long decode of the other pair never holds it back. Whichever register is offered first stays on the port until it is taken, and the release of the snapshot goes with it as usual. The channel and table-copy halves written by the killed pair are idle halves. The table-copy tag is marked valid only when the last row of a copy arrives, so a partial copy is fetched again by the next pair.
+   A killed front-end pair stops its gather and table requests at once. ``cb_rrec`` counts the gather reads it was granted, drops their responses as they arrive and, if the gather was still open, signals ``gather_done_o`` once the last of them is back. ``cb_quant`` waits for its table reads and row reads in the same way and returns to ``StIdle`` without a done. The pair then retires into the front result register beside the first, which carries the aborted status, the reorder index and the generation, so that a long decode of the other pair never holds it back. Whichever register is offered first stays on the port until it is taken, and the release of the snapshot goes with it as usual. The channel and table-copy halves written by the killed pair are idle halves. The table-copy tag is marked valid only when the last row of a copy arrives, so a partial copy is fetched again by the next pair.
 
    ``cb_plan`` does not stop a build once started, so a plan requested by a killed pair is finished and then dropped with ``drop_i`` (``StReady`` back to ``StFree`` without a swap). The front end takes the next pair as soon as the killed one retires, and its plan request waits until the drop. A request that the plan never took is withdrawn instead.
 
@@ -276,16 +281,20 @@ Rate recovery
    ``cb_rrec`` issues one gather request a cycle while granted. Each returned beat is registered, then its up to 16 LLRs are rotated into the 16 lanes of the d-domain store (32 rows of 16 values, which a beat touches in at most two rows), the old values are read, and the sums are written in the next cycle. Two consecutive beats never touch the same value because N is at least 32, so the write of one beat overlaps the read of the next. Positions that no LLR reached read as 0 (puncturing) or +511 (shortening). The readout returns one row of 32 values in the d domain a cycle, selected from the store by a constant table per N and row that is built at elaboration from the sub-block pattern.
 
 Set choice and quantizer
-   ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level. In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. The reserved beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it.
+   ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide``, ``StStop`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level.
+
+   When the set was not forced and is mapped, ``StDecide`` moves to ``StStop``, which reads image beat 1 of the chosen bank through the table port as a single request. The bit position 20l + b is worked out when the pair starts, from the level (5 for PBCH) and the K bucket ``(K - 36) >> 3``. The returned bit is registered, and a set bit ends the pair with a done and ``stop_o`` high, without a copy or a quantizer pass. A clear bit returns to ``StDecide``, which then starts the copy. The stop read is made for every pair and never taken from a table-copy half, because a later pair may skip the copy of that half. It adds a few cycles to the front end of an unforced pair (the read latency of the table port and two state cycles). The response of the stop read is neither counted as a copy row nor written to the table copy.
+
+   In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. Beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it. A value counts the thresholds T_1 to T_7 it reaches, or T_1 to T_3 with a 3-bit set. The value +511 of a shortened position gets magnitude 7 in both modes, whatever the thresholds.
 
 Code plan
    ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. The scan takes the code lengths and pre-freezing limits from a table indexed by n and the aggregation level, which is built at elaboration from the formulas of 3GPP TS 38.212, 5.3.1.2. It copies both fields when it starts and registers the table entry one cycle later, still a cycle before the first ranks are checked, so the build register and its buffer tree stay off the table. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. The size and class of the largest terminal node that starts at each leaf position are worked out from the info mask, and the sizes are registered before the walk begins, so each step of the walk only selects the size at its offset and adds it. The checkpoint marks and the last node are found by comparing the offset with the marked leaf above the node level, which needs no carry. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
 
 PE array
-   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. A PE decodes both magnitudes to one-hot first. The sign bit and the magnitude of a pick a row of eight entries, and the magnitude of b picks the entry, so each select line of the index memory drives only a few gates. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. The 3-bit clamp is applied to the tables of the depth before they reach the lanes (see the table copy below). The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory. The top level is recognized by a depth of one, which the sequencer registers, so the plan's code size is not in front of the channel select.
+   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. A PE decodes both magnitudes to one-hot first. The sign bit and the magnitude of a pick a row of eight entries, and the magnitude of b picks the entry, so each select line of the index memory drives only a few gates. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. A 3-bit set uses the same tables and lookups as a 4-bit set, and nothing is clamped. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory. The top level is recognized by a depth of one, which the sequencer registers, so the plan's code size is not in front of the channel select.
 
 Table copy
-   ``cb_pe_tcopy`` keeps two halves, each with the mode flag (3-bit indices), the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The quantizer thresholds stay in ``cb_quant``. The halves are not selected on reading. Writes go to the idle registers, and the swap pulse exchanges the contents of the two halves, so that the tables reach the LUTs straight from registers. A write in the swap cycle lands in the half that becomes active. The f and g magnitudes of the selected depth are clamped to 3 in 3-bit mode on the table side of the LUTs, off the index path through the lanes. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.
+   ``cb_pe_tcopy`` keeps two halves, each with the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The mode flag, the quantizer thresholds and the stop bits are used only in ``cb_quant``, so beats 0 and 1 are dropped here. The halves are not selected on reading. Writes go to the idle registers, and the swap pulse exchanges the contents of the two halves, so that the tables reach the LUTs straight from registers. A write in the swap cycle lands in the half that becomes active. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.
 
 Index memory and lazy copy
    ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
@@ -295,7 +304,7 @@ Sequencer
 
    While the sorter runs, the sequencer registers for every path the partial sums and the next flip cost that a child would take with either bit (``child_beta_q`` and ``child_delta_q``). A fork step then only selects them by the sorted parent and bit. In the first step of a node they are formed from the outputs of the order unit, because ``order_q`` and ``flip_q`` are loaded only one cycle before the sorted list arrives. An assertion checks at every fork step that the registered values still match their inputs.
 
-   The penalty and order units read one metric table, a register in ``cb_path`` that is loaded with the table of the node's depth n - λ one cycle after the node is read from the plan, with the 3-bit clamp folded in. This is the same timing as the lane masks, so the table is in place when the node's first indices arrive, and it cannot change before the node commits. The three thresholds of the pair's code class are registered the same way, from the class of the active plan half, and change only at a swap.
+   The penalty and order units read one metric table, a register in ``cb_path`` that is loaded with the table of the node's depth n - λ one cycle after the node is read from the plan. This is the same timing as the lane masks, so the table is in place when the node's first indices arrive, and it cannot change before the node commits. The three thresholds of the pair's code class are registered the same way, from the class of the active plan half, and change only at a swap.
 
 Sorter
    ``cb_path_sort`` keeps the L best of 16 candidates. The candidate sums are added in front of its first register. Stage 1 compares every pair of candidates, with ties going to the lower index (the order of 2p + b). Stage 2 counts each candidate's rank and places rank s into slot s. The kept list appears two cycles after the candidates. An assertion checks every output against the candidates it came from.
@@ -323,7 +332,7 @@ Timing and area
 
 The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of both builds, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage. The plan tree registers the node size of every leaf position ahead of its walk, the CRC checks the eight lanes of a window side by side, and the index memory decodes its pointers to copies ahead of the level select.
 
-Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap and clamps on the table side, so no half select and no clamp lie on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. Three more followed, again with every cycle count kept. The PE lanes decode their magnitudes to one-hot before the lookup, and the index memory's channel select follows the registered operation depth. The sequencer registers the children of every path while the sorter runs, so a fork step only selects them. The order unit picks the node's lane span after its counts instead of masking the positions first. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` the whole core now meets the clock with 136 ps. Its worst path runs from the operation level of the sequencer through the index memory and a lane lookup back into the index memory. No layout has been run.
+Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap, so no half select lies on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. Three more followed, again with every cycle count kept. The PE lanes decode their magnitudes to one-hot before the lookup, and the index memory's channel select follows the registered operation depth. The sequencer registers the children of every path while the sorter runs, so a fork step only selects them. The order unit picks the node's lane span after its counts instead of masking the positions first. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` the whole core now meets the clock with 136 ps. Its worst path runs from the operation level of the sequencer through the index memory and a lane lookup back into the index memory. No layout has been run.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 

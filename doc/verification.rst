@@ -61,7 +61,7 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - reference plans of every valid code from ``plan_ref.py``, which is checked against the frame generator first, offered in random order with repeats that hit the held halves, reset during a build. The code class of every plan is compared, and every class must occur.
    * - ``dv/tb/front/cb_front_tb.sv``
      - ``cb_rrec`` and ``cb_quant``
-     - rate recovery, sub-block deinterleaving, set choice and quantizer written in the testbench, random gather and table latencies and grants, boundaries placed on candidate magnitudes, bank reloads that change the load serial
+     - rate recovery, sub-block deinterleaving, set choice, stop bits and quantizer written in the testbench, random gather and table latencies and grants, boundaries placed on candidate magnitudes, bank reloads that change the load serial. Most images have stop bits, sparse or dense. A stopped pair must make exactly one table read and no copy or channel write, and the run fails unless stopped pairs, forced sets past a stop bit and shortened positions of 3-bit and 4-bit sets all occur.
    * - ``dv/tb/pe/cb_pe_tb.sv``
      - ``cb_pe``
      - index-memory and LUT model in the testbench, random tables and channel indices, tree walks with random forks, writes in the swap cycle. The f and g tables are those of the operation's depth, and the metric tables of all depths and the thresholds of all classes are compared with the image in every cycle.
@@ -81,7 +81,11 @@ With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of
 
 ``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.sv`` defines ``CB_TB_SLICE`` and includes the core testbench). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
-Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
+Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end.
+
+Two stop phases follow. Each loads a 4-bit image with every stop bit set (set 0), a 3-bit image with half of them set (set 1), and a 3-bit and a 4-bit image without stop bits (sets 2 and 3, and every set above). The boundaries send all-zero, noise-only and random candidates to sets 0 and 1 and clean ones to set 15. The phase repeats a decode, an unforced noisy candidate, a pair forced to set 2 and set 3 in turn, and another noisy candidate, of which a fifth are forced to set 0. Shortened codes at levels 1 and 2 are among them. The run fails unless stopped pairs, forced pairs past a stop bit, and forced 3-bit and 4-bit pairs on shortened codes at levels 1 and 2 all occur. A stopped pair must report 0 cycles, and a decode at least one.
+
+The result port is also held low for 2 to 12 cycles now and then (``+stall_percent``, default 2). Without kills, up to eight stopped results are held on the port until the decode ahead of them has its result, so that both result registers are offered together. The run then fails unless some results leave ahead of an earlier pair and both registers are full while the port is held. With kills, 60 % of the killed pairs that the model stops get their bit while they read their stop bit or while their result waits unseen, and ``core-kill`` fails unless some of them come back aborted. A stopped result of a killed pair counts as finished when it is first offered. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
 
 Top-level testbench
 -------------------
@@ -364,6 +368,9 @@ Make targets
      - yes
    * - ``core-long``
      - 3,000 pairs on each of four seeds, with gather and table latencies of 1 to 3
+     - no
+   * - ``core-stop-time``
+     - one job of 12 full decodes at level 4, K = 164, L = 8 (``CORE_STOP_TIME_PAIRS``), alone and with a stopped pair after each decode, with every grant and the result port always ready. It prints the cycles from the first pair in to the last result out of both jobs and fails if the stopped pairs add any.
      - no
    * - ``core-agree``
      - 2,000 AWGN frames at each of the 12 accuracy points (levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets), every result compared with the model. It found 0 mismatches in 24,000 frames at seed 1.

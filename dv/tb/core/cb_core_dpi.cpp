@@ -36,6 +36,8 @@ struct Pair {
   int number;
   cbm_result_t expected;
   int rnti_value;
+  bool stopped = false;
+  bool forced_past_stop = false;
   bool sent = false;
   int sent_rnti = 0;
   std::vector<uint8_t> sent_payload;
@@ -74,6 +76,8 @@ std::map<std::string, int> g_statuses;
 std::map<std::string, std::map<std::string, int>> g_class_statuses;
 std::map<std::string, int> g_coverage;
 std::map<std::string, Sent> g_sent;
+std::map<std::string, int> g_stop_coverage;
+int g_stop_pairs = 0;
 
 const char *kStatusNames[] = {"ok", "crc-fail", "early-term", "invalid", "no-table", "aborted", "skipped"};
 
@@ -97,6 +101,13 @@ void expect(Pair &pair, uint8_t bank[][CBM_IMAGE_BYTES], int8_t slot[][kSlotUnit
   int index = pair.expected.rnti_index;
   pair.rnti_value = index < pair.rnti_count ? pair.rnti[index] : 0;
 
+  // A stopped pair ends early without a leaf, a forced set decodes past its stop bit
+  pair.stopped = pair.expected.status == CBM_STATUS_EARLY_TERM && pair.expected.leaves == 0;
+  if (pair.force && ((pair.snap.set_valid >> pair.forced_set) & 1))
+    pair.forced_past_stop =
+        cbm_stop_bit(bank[pair.snap.set_bank[pair.forced_set]], pair.a_len, pair.pbch,
+                     1 << pair.al_log2) == 1;
+
   // Count the code, list size and index width that the pair exercises
   int n_log2 = 0;
   int mode = 0;
@@ -107,6 +118,17 @@ void expect(Pair &pair, uint8_t bank[][CBM_IMAGE_BYTES], int8_t slot[][kSlotUnit
   std::snprintf(key, sizeof(key), "N=%d %s L=%d %d-bit", 1 << n_log2, mode_names[mode],
                 list_sizes[pair.list_code], width);
   if (pair.expected.status != CBM_STATUS_NO_TABLE) g_coverage[key]++;
+
+  // Stop cases, and forced 3-bit and 4-bit sets on shortened codes of the first two levels
+  if (pair.kind.compare(0, 5, "stop-") == 0) {
+    g_stop_pairs++;
+    if (pair.stopped) g_stop_coverage["stopped"]++;
+    if (pair.forced_past_stop) g_stop_coverage["forced past a stop bit"]++;
+    if (pair.force && mode == CBM_SHORTENING && pair.al_log2 <= 1 && !pair.stopped) {
+      std::snprintf(key, sizeof(key), "forced shortened AL %d %d-bit", 1 << pair.al_log2, width);
+      g_stop_coverage[key]++;
+    }
+  }
 }
 
 // A block error is a failed decode, the wrong RNTI or a wrong payload bit
@@ -222,6 +244,8 @@ int cbm_tb_kind(int index) { return g_commands[index].kind; }
 
 int cbm_tb_target(int index) { return g_commands[index].target; }
 
+int cbm_tb_stopped(int number) { return g_pairs[number].stopped ? 1 : 0; }
+
 int cbm_tb_serial(int bank) { return g_serial[bank] & 0xFF; }
 
 void cbm_tb_apply(int index) {
@@ -287,8 +311,13 @@ int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int met
   bool payload_ok = true;
   for (int j = 0; j < CBM_MAX_A; j++)
     if (((payload[j / 32] >> (j % 32)) & 1) != want.payload[j]) payload_ok = false;
+  // A stopped pair reports no cycles, a decode at least one
+  bool cycles_ok = true;
+  if (pair.stopped) cycles_ok = cycles == 0;
+  else if (want.status <= CBM_STATUS_EARLY_TERM) cycles_ok = cycles > 0;
   bool ok = status == want.status && rnti_index == want.rnti_index && rnti_value == pair.rnti_value &&
-            metric == want.metric && set == want_set && generation == want_generation && payload_ok;
+            metric == want.metric && set == want_set && generation == want_generation && payload_ok &&
+            cycles_ok;
   g_checked++;
   g_statuses[kStatusNames[want.status]]++;
   if (pair.kind.compare(0, 5, "class") == 0) g_class_statuses[pair.kind][kStatusNames[want.status]]++;
@@ -314,12 +343,13 @@ int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int met
   if (g_failures <= 10) {
     std::printf("cbm_tb: MISMATCH on pair %d\n", number);
     describe(pair);
-    std::printf("  expected: status %s rnti %x value %04x metric %d set %d generation %d\n",
+    std::printf("  expected: status %s rnti %x value %04x metric %d set %d generation %d%s\n",
                 kStatusNames[want.status], want.rnti_index, pair.rnti_value, want.metric, want_set,
-                want_generation);
-    std::printf("  got:      status %s rnti %x value %04x metric %d set %d generation %d payload %s\n",
+                want_generation, pair.stopped ? " stopped, 0 cycles" : "");
+    std::printf("  got:      status %s rnti %x value %04x metric %d set %d generation %d payload %s"
+                " cycles %d\n",
                 status >= 0 && status < 7 ? kStatusNames[status] : "?", rnti_index, rnti_value, metric,
-                set, generation, payload_ok ? "same" : "differs");
+                set, generation, payload_ok ? "same" : "differs", cycles);
     if (!payload_ok) {
       std::printf("  expected payload:");
       for (int j = 0; j < pair.a_len; j++) std::printf("%d", want.payload[j]);
@@ -351,8 +381,24 @@ int cbm_tb_summary(int budget) {
                 stats.worst);
   }
 
-  // Pairs of the class phase must both stop at a threshold and run to the end
+  // The stop phase must reach every one of its cases
   int failures = 0;
+  if (g_stop_pairs > 0) {
+    static const char *needed[] = {"stopped", "forced past a stop bit",
+                                   "forced shortened AL 1 3-bit", "forced shortened AL 1 4-bit",
+                                   "forced shortened AL 2 3-bit", "forced shortened AL 2 4-bit"};
+    std::printf("cbm_tb: stop phase, %d pairs:", g_stop_pairs);
+    for (const char *name : needed) std::printf(" %s %d,", name, g_stop_coverage[name]);
+    std::printf("\n");
+    for (const char *name : needed) {
+      if (g_stop_coverage[name] == 0) {
+        std::printf("cbm_tb: the stop phase has no pair %s\n", name);
+        failures++;
+      }
+    }
+  }
+
+  // Pairs of the class phase must both stop at a threshold and run to the end
   if (!g_class_statuses.empty()) {
     int stopped = 0;
     int finished = 0;

@@ -17,7 +17,9 @@ module cb_core_tb;
     KILL_DELAY,
     KILL_IN_DECODE,
     KILL_AT_DONE,
-    KILL_AT_OFFER
+    KILL_AT_OFFER,
+    KILL_AT_STOP,
+    KILL_AT_STOP_HELD
   } kill_mode_e;
 
   typedef enum int {
@@ -42,6 +44,7 @@ module cb_core_tb;
                                            input int metric, input int set, input int generation,
                                            input int cycles, input int payload[5]);
   import "DPI-C" function int cbm_tb_summary(input int budget);
+  import "DPI-C" function int cbm_tb_stopped(input int number);
 
   logic clk;
   logic rst_n;
@@ -155,6 +158,14 @@ module cb_core_tb;
   int ready_percent = 80;
   int budget = 1500;
   int kill_percent = 0;
+  int stall_percent = 2;
+  int stall_left = 0;
+  int holds_left = 16;
+  bit holding = 1'b0;
+  bit hold_armed = 1'b0;
+  bit hold_decoded = 1'b0;
+  int hold_cycles = 0;
+  int front_cycles = 0;
   int lost = 0;
 
   // Scoreboard state
@@ -185,6 +196,15 @@ module cb_core_tb;
   int late_kills = 0;
   longint worst_kill_latency = 0;
 
+  // Stopped pairs, by model expectation
+  int stopped_results = 0;
+  int stop_kills = 0;
+  int held_stop_kills = 0;
+  int overtakes = 0;
+  int both_waiting = 0;
+  longint first_pair_cycle = -1;
+  longint last_result_cycle = 0;
+
   // 384 MHz clock
   initial begin
     clk = 1'b0;
@@ -193,11 +213,44 @@ module cb_core_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Random grants and result backpressure
+  // Random grants and result backpressure, with short stalls of the result port now and then.
+  // Without kills, a few stopped results are also held until the decode ahead of them is
+  // done. A decoded result is held in the same way while a stopped pair is dispatched behind
+  // it. Either way both result registers are offered together.
   always @(negedge clk) begin
-    gather_gnt   <= ($urandom_range(99) < grant_percent);
-    tbl_gnt      <= ($urandom_range(99) < grant_percent);
-    result_ready <= ($urandom_range(99) < ready_percent);
+    gather_gnt <= ($urandom_range(99) < grant_percent);
+    tbl_gnt    <= ($urandom_range(99) < grant_percent);
+    if (stall_left == 0 && $urandom_range(999) < 10 * stall_percent) begin
+      stall_left = $urandom_range(12, 2);
+    end
+    if (rst_n && !holding && holds_left > 0 && stall_percent > 0 && kill_percent == 0 &&
+        `CORE.front_valid_q && `CORE.front_stop_q && `CORE.dec_busy_q && !`CORE.result_valid_q) begin
+      holding = 1'b1;
+      hold_decoded = 1'b0;
+      holds_left--;
+    end
+    if (rst_n && hold_armed && `CORE.path_done) begin
+      holding = 1'b1;
+      hold_decoded = 1'b1;
+      hold_armed = 1'b0;
+      hold_cycles = 0;
+      front_cycles = 0;
+    end
+
+    // Release a stopped result once the decode is done, a decoded one once the stopped
+    // result has waited beside it for a few cycles
+    if (holding && !hold_decoded &&
+        !(`CORE.front_valid_q && `CORE.dec_busy_q && !`CORE.result_valid_q)) begin
+      holding = 1'b0;
+      stall_left = $urandom_range(6, 1);
+    end
+    if (holding && hold_decoded) begin
+      hold_cycles++;
+      if (`CORE.front_valid_q) front_cycles++;
+      if (front_cycles > 3 || hold_cycles > 80 || !rst_n) holding = 1'b0;
+    end
+    if (stall_left > 0) stall_left--;
+    result_ready <= !holding && (stall_left == 0) && ($urandom_range(99) < ready_percent);
   end
 
   // LLR buffer read port with a fixed latency
@@ -270,6 +323,10 @@ module cb_core_tb;
       offer_cycle[rob_owner[result_rob_idx]] = cycle;
     end
 
+    // Both result registers full while the port is held
+    if (rst_n && `CORE.result_valid_q && `CORE.front_valid_q && !result_ready) both_waiting++;
+    if (rst_n && `CORE.front_kill) held_stop_kills++;
+
     if (rst_n && result_valid && result_ready) begin
       int number;
       int payload[5];
@@ -281,18 +338,25 @@ module cb_core_tb;
         failures++;
       end else begin
         number = inflight[found[0]];
+        if (found[0] != 0) overtakes++;
         inflight.delete(found[0]);
+        last_result_cycle = cycle;
         rob_owner[result_rob_idx] = -1;
         padded = {20'b0, result.payload};
         for (int w = 0; w < 5; w++) payload[w] = padded[32*w+:32];
         if (result.status == STATUS_ABORTED) begin
           failures += check_aborted(number, padded);
+          if (cbm_tb_stopped(number) != 0) stop_kills++;
         end else begin
-          if (kill_cycle.exists(number) && loaded_cycle[number] > kill_cycle[number] + 2) begin
+          longint finished;
+          // A stopped result is final when first offered, a decoded one when loaded
+          finished = loaded_cycle.exists(number) ? loaded_cycle[number] : offer_cycle[number];
+          if (kill_cycle.exists(number) && finished > kill_cycle[number] + 2) begin
             $error("pair %0d: killed in cycle %0d but finished normally in cycle %0d", number,
-                   kill_cycle[number], loaded_cycle[number]);
+                   kill_cycle[number], finished);
             failures++;
           end
+          if (cbm_tb_stopped(number) != 0) stopped_results++;
           if (kill_cycle.exists(number)) late_kills++;
           failures += cbm_tb_check(number, int'(result.status), int'(result.rnti_idx),
                                    int'(result.rnti_value), int'(result.metric),
@@ -395,7 +459,10 @@ module cb_core_tb;
             (kill_mode[number] == KILL_IN_DECODE && start_cycle.exists(number) &&
              cycle >= start_cycle[number] + kill_due[number]) ||
             (kill_mode[number] == KILL_AT_DONE && `CORE.path_done && `CORE.dec_q.rob_idx == 4'(r)) ||
-            (kill_mode[number] == KILL_AT_OFFER && result_valid && result_rob_idx == 4'(r))) begin
+            (kill_mode[number] == KILL_AT_OFFER && result_valid && result_rob_idx == 4'(r)) ||
+            (kill_mode[number] == KILL_AT_STOP && stop_pending(r)) ||
+            (kill_mode[number] == KILL_AT_STOP_HELD && `CORE.front_valid_q && `CORE.front_stop_q &&
+             !`CORE.show_front && `CORE.front_rob_q == 4'(r))) begin
           kill_mask[r] = 1'b1;
           kill_cycle[number] = cycle;
           killed++;
@@ -411,6 +478,12 @@ module cb_core_tb;
       end
     end
   end
+
+  // A pair that reads its stop bit
+  function automatic bit stop_pending(input int r);
+    return `CORE.fe_busy_q && `CORE.fe_pair_q.rob_idx == 4'(r) && !`CORE.fe_kill_q &&
+           `CORE.u_quant.stop_checked_q;
+  endfunction
 
   // Forget the pairs that a reset took, which report nothing
   task automatic clear_core_state();
@@ -562,21 +635,32 @@ module cb_core_tb;
   // Choose whether and when a newly dispatched pair is killed
   function automatic void plan_kill(input int number);
     int choice;
+
+    // Kill half the stopped pairs dispatched behind a held decoded result once they wait
+    if (kill_percent > 0 && holding && hold_decoded && cbm_tb_stopped(number) != 0 &&
+        $urandom_range(1)) begin
+      kill_mode[number] = KILL_AT_STOP_HELD;
+      return;
+    end
     if ($urandom_range(99) >= kill_percent) return;
     choice = $urandom_range(99);
-    if (choice < 25) begin
+    // Kill most pairs that the model stops while they read their stop bit or wait unseen
+    if (cbm_tb_stopped(number) != 0 && $urandom_range(99) < 60) choice = 99;
+    if (choice < 20) begin
       kill_mode[number] = KILL_DELAY;
       kill_due[number] = cycle + $urandom_range(80);
-    end else if (choice < 45) begin
+    end else if (choice < 36) begin
       kill_mode[number] = KILL_DELAY;
       kill_due[number] = cycle + $urandom_range(1500);
-    end else if (choice < 75) begin
+    end else if (choice < 62) begin
       kill_mode[number] = KILL_IN_DECODE;
       kill_due[number] = $urandom_range(300);
-    end else if (choice < 88) begin
+    end else if (choice < 74) begin
       kill_mode[number] = KILL_AT_DONE;
-    end else begin
+    end else if (choice < 84) begin
       kill_mode[number] = KILL_AT_OFFER;
+    end else begin
+      kill_mode[number] = $urandom_range(1) ? KILL_AT_STOP : KILL_AT_STOP_HELD;
     end
   endfunction
 
@@ -629,6 +713,7 @@ module cb_core_tb;
     void'($value$plusargs("ready_percent=%d", ready_percent));
     void'($value$plusargs("budget=%d", budget));
     void'($value$plusargs("kill_percent=%d", kill_percent));
+    void'($value$plusargs("stall_percent=%d", stall_percent));
     if (gather_latency < 1 || gather_latency > MaxLatency || table_latency < 1 ||
         table_latency > MaxLatency)
       $fatal(1, "read latencies must be 1 to %0d", MaxLatency);
@@ -673,6 +758,19 @@ module cb_core_tb;
         end
         CMD_PAIR: begin
           cbm_tb_pair(index, fields);
+
+          // Now and then hold a stopped pair back until the decode ahead of it is done, and
+          // the decoded result on the port while the stopped pair follows it
+          if (cbm_tb_stopped(fields[0]) != 0 && stall_percent > 0 && holds_left > 0 && !holding &&
+              $urandom_range(1)) begin
+            while (!pair_ready) @(posedge clk);
+            if (`CORE.dec_busy_q) begin
+              holds_left--;
+              hold_armed = 1'b1;
+              while (hold_armed && `CORE.dec_busy_q) @(posedge clk);
+              hold_armed = 1'b0;
+            end
+          end
           @(negedge clk);
           pair = make_pair(fields, number);
           if (stray[pair.rob_idx]) begin
@@ -687,6 +785,7 @@ module cb_core_tb;
             failures++;
           end
           gather_owner = number;
+          if (first_pair_cycle < 0) first_pair_cycle = cycle;
           rob_owner[pair.rob_idx] = number;
           plan_kill(number);
           inflight.push_back(number);
@@ -713,13 +812,29 @@ module cb_core_tb;
       failures++;
     end
     failures += cbm_tb_summary(budget);
+    $display("cb_core_tb: %0d stopped results, %0d results ahead of an earlier pair, %0d cycles with both result registers held",
+             stopped_results, overtakes, both_waiting);
+    if (stopped_results > 0 && stall_percent > 0 && kill_percent == 0 &&
+        (overtakes == 0 || both_waiting == 0)) begin
+      $error("the stopped pairs reached too few cases");
+      failures++;
+    end
+    $display("cb_core_tb: job time %0d cycles from the first pair in to the last result out",
+             last_result_cycle - first_pair_cycle);
     if (kill_percent > 0) begin
-      $display("cb_core_tb: %0d kills, %0d aborted in the front end, %0d in the decoder, %0d finished first, worst %0d cycles from kill to result",
-               killed, front_aborts, decoder_aborts, late_kills, worst_kill_latency);
+      $display("cb_core_tb: %0d kills, %0d aborted in the front end, %0d in the decoder, %0d finished first, worst %0d cycles from kill to result, %0d stopped pairs aborted (%0d in the result register)",
+               killed, front_aborts, decoder_aborts, late_kills, worst_kill_latency, stop_kills,
+               held_stop_kills);
       if (front_aborts == 0 || decoder_aborts == 0 || late_kills == 0) begin
         $error("the kills reached too few cases");
         failures++;
       end
+`ifndef CB_TB_SLICE
+      if (stopped_results > 0 && (stop_kills == 0 || held_stop_kills == 0)) begin
+        $error("no stopped pair was killed before its hand-over, in the front end and held");
+        failures++;
+      end
+`endif
     end
 `ifdef CB_TB_SLICE
     $display("cb_core_tb: %0d gatings, %0d wakes, %0d drains ended online, %0d waking cycles with the bit clear",

@@ -37,6 +37,15 @@ CLASS_SET = 9
 NO_STOP = 0xFFFF
 CLASS_ES_N0 = (2.0, 5.0)
 
+# Stop phase: banks, sets and the codes of its candidates. Set 0 stops every pair, set 1 some,
+# set 15 none. Sets 2 and 3 are the 3-bit and 4-bit sets that forced pairs alternate between.
+STOP_BANKS = (16, 17, 18, 19)
+STOP_LOW = 16 * 45
+STOP_HIGH = 16 * 110
+STOP_CODES = ((140, 8, False), (40, 1, False), (99, 2, False), (24, 1, False), (71, 2, False),
+              (32, 8, True), (84, 4, False), (12, 16, False))
+STOP_CANDIDATES = 30
+
 
 def random_image(rng, three_bit):
     """Arbitrary tables, so that every LUT entry and threshold can matter"""
@@ -224,6 +233,58 @@ def class_phase(rng, writer, slot, generation):
     writer.wait()
 
 
+def stop_image(tables, rng, density):
+    """Stop bits set with the given probability on every level and K bucket"""
+    tables.stop = (rng.random(tables.stop.shape) < density).astype(np.int64)
+    return cbm_image.pack(tables)
+
+
+def stop_phase(rng, writer, slot, generation):
+    """Stopped pairs between decodes, forced sets past a stop bit, and forced 3-bit and 4-bit
+    sets in turn on shortened codes"""
+    writer.wait()
+    writer.bank(STOP_BANKS[0], stop_image(cbm_image.min_sum(32), rng, 1.0))
+    writer.bank(STOP_BANKS[1], stop_image(cbm_image.min_sum(48, three_bit=True), rng, 0.5))
+    writer.bank(STOP_BANKS[2], stop_image(cbm_image.random_tables(rng, three_bit=True), rng, 0.0))
+    writer.bank(STOP_BANKS[3], stop_image(cbm_image.min_sum(32), rng, 0.0))
+    set_bank = [STOP_BANKS[3]] * 16
+    set_bank[0], set_bank[1], set_bank[2], set_bank[3] = STOP_BANKS
+    writer.snapshot(generation, 0xFFFF, set_bank, [STOP_LOW] + [STOP_HIGH] * 14)
+    fill = []
+    pairs = []
+    three_bit = False
+    for index in range(STOP_CANDIDATES):
+        a, level, pbch = STOP_CODES[int(rng.integers(0, len(STOP_CODES)))]
+        if index % 2 == 0:
+            a, level, pbch = STOP_CODES[index // 2 % 5]
+        if len(fill) // 108 + level > SLOT_UNITS:
+            break
+        rnti = int(rng.integers(0, 0x10000))
+
+        # Decodes, stops and forced sets in turn
+        role = index % 4
+        if role == 0:
+            kind, forced = "stop-decode", None
+        elif role == 2:
+            three_bit = not three_bit
+            kind, forced = "stop-forced", 2 if three_bit else 3
+        else:
+            kind, forced = "stop-noise", (0 if rng.random() < 0.2 else None)
+        if kind == "stop-noise":
+            llrs = candidate_llrs(rng, "random" if rng.random() < 0.3 else "noise", a, level, pbch,
+                                  rnti)
+        else:
+            llrs = candidate_llrs(rng, "saturated" if rng.random() < 0.5 else "clean", a, level,
+                                  pbch, rnti)
+        first_unit = len(fill) // 108
+        fill.extend(int(v) for v in llrs)
+        pairs.append((len(pairs), 0, 8, pbch, a, level, first_unit, slot,
+                      [] if pbch else rnti_list(rng, rnti), forced, kind))
+    writer.slot(slot, fill)
+    for pair in pairs:
+        writer.pair(*pair)
+
+
 def random_snapshot(rng, writer, generation, budget=False):
     if budget:
         writer.snapshot(generation, 0xFFFF, *[[0] * 16], [4095] * 15)
@@ -371,6 +432,37 @@ def accuracy_cases(args):
     print(f"gen_core_cases: {writer.pairs} frames written to {args.output}", flush=True)
 
 
+def stop_time_cases(args):
+    """One job of full decodes at AL 4, K = 164, alone or with a stopped pair after each"""
+    rng = np.random.default_rng((args.seed, 0x5354))
+    level, a = 4, 140
+    with open(args.output, "w", encoding="ascii") as handle:
+        writer = Writer(handle)
+        writer.bank(0, stop_image(cbm_image.min_sum(32), rng, 1.0))
+        writer.bank(1, stop_image(cbm_image.min_sum(32), rng, 0.0))
+        writer.snapshot(1, 0b11, [0] + [1] * 15, [1] + [4095] * 14)
+        fill = []
+        pairs = []
+        for _ in range(args.pairs):
+            rnti = int(rng.integers(0, 0x10000))
+            payload = rng.integers(0, 2, a)
+            bits = cb_frames.encode(payload, rnti, level)
+            candidates = [("budget", np.where(bits == 0, 127, -127))]
+            if args.stop_time == "alternating":
+                candidates.append(("timing-stop", np.zeros(108 * level, dtype=np.int64)))
+            for kind, llrs in candidates:
+                pairs.append((len(pairs), 0, 8, False, a, level, len(fill) // 108, 0, [rnti],
+                              None, kind))
+                fill.extend(int(v) for v in llrs)
+        if len(fill) // 108 > SLOT_UNITS:
+            raise SystemExit("gen_core_cases: the stop-time job does not fit a slot")
+        writer.slot(0, fill)
+        for pair in pairs:
+            writer.pair(*pair)
+        writer.wait()
+    print(f"gen_core_cases: {writer.pairs} pairs written to {args.output}", flush=True)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -381,7 +473,14 @@ def main(argv=None):
     parser.add_argument("--output", required=True)
     parser.add_argument("--noise", type=accuracy_point, nargs="+", metavar="AL/A/BITS/ESN0",
                         help="a slot of noiseless frames, then --pairs noise-only candidates")
+    parser.add_argument("--stop-time", choices=("decoded", "alternating"),
+                        help="--pairs full decodes in one job, alone or each followed by a "
+                        "stopped pair")
     args = parser.parse_args(argv)
+
+    if args.stop_time:
+        stop_time_cases(args)
+        return 0
 
     if args.noise:
         noise_cases(args)
@@ -413,8 +512,13 @@ def main(argv=None):
         slot ^= 1
         class_phase(rng, writer, slot, 3)
 
+        # Stopped pairs among decodes, twice
+        for repeat in range(2):
+            slot ^= 1
+            stop_phase(rng, writer, slot, 4 + repeat)
+
         # Random pairs, back to back, with a new snapshot and slot per phase
-        generation = 4
+        generation = 6
         while writer.pairs < args.budget_pairs + args.pairs:
             slot ^= 1
             random_snapshot(rng, writer, generation)

@@ -160,6 +160,36 @@ core-agree-smoke:
 
 TESTS += core-test core-kill core-slice core-saved core-agree-smoke
 
+# One job of full decodes at AL 4, K = 164, alone and with a stopped pair after each decode.
+# Fails when the stopped pairs make the job longer.
+CORE_STOP_TIME_PAIRS ?= 12
+CORE_STOP_TIME_BUILD := $(CORE_BUILD)/stop_time
+
+.PHONY: core-stop-time
+
+core-stop-time:
+	@echo "test: cb_core job time with and without stopped pairs, $(CORE_STOP_TIME_PAIRS) decodes"
+	@mkdir -p $(CORE_STOP_TIME_BUILD)
+	@set -e; for job in decoded alternating; do \
+	  $(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(SEED) --pairs $(CORE_STOP_TIME_PAIRS) \
+	    --stop-time $$job --output $(CORE_STOP_TIME_BUILD)/$$job.txt; \
+	  echo "stop-time: simulating the $$job job"; \
+	  $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	    +cases=$(CORE_STOP_TIME_BUILD)/$$job.txt +budget=$(CORE_BUDGET) +grant_percent=100 \
+	    +ready_percent=100 +stall_percent=0) > $(CORE_STOP_TIME_BUILD)/$$job.log 2>&1 \
+	    || { echo "stop-time: the $$job job failed, log in $(CORE_STOP_TIME_BUILD)/$$job.log"; \
+	         grep -m 20 -A 8 'MISMATCH\|FATAL\|ERROR\|Error' $(CORE_STOP_TIME_BUILD)/$$job.log; exit 1; }; \
+	done; \
+	decoded=$$(sed -n 's/^cb_core_tb: job time \([0-9]*\) cycles .*/\1/p' $(CORE_STOP_TIME_BUILD)/decoded.log); \
+	alternating=$$(sed -n 's/^cb_core_tb: job time \([0-9]*\) cycles .*/\1/p' $(CORE_STOP_TIME_BUILD)/alternating.log); \
+	stopped=$$(sed -n 's/^cb_core_tb: \([0-9]*\) stopped results.*/\1/p' $(CORE_STOP_TIME_BUILD)/alternating.log); \
+	[ -n "$$decoded" ] && [ -n "$$alternating" ] && [ "$$stopped" = $(CORE_STOP_TIME_PAIRS) ] \
+	  || { echo "stop-time: no job time or too few stopped pairs ($${stopped:-none}) in the logs"; exit 1; }; \
+	echo "stop-time: $(CORE_STOP_TIME_PAIRS) decodes alone take $$decoded cycles"; \
+	echo "stop-time: the same decodes with $$stopped stopped pairs between them take $$alternating cycles"; \
+	[ $$alternating -le $$decoded ] || { echo "stop-time: FAILED, the stopped pairs add cycles"; exit 1; }; \
+	echo "stop-time: passed"
+
 # Noise-only early termination on the committed ib4 sets, N = 512, K = 164, L = 8
 CORE_NOISE_BUILD := $(CORE_BUILD)/noise
 CORE_NOISE_PAIRS ?= 300
