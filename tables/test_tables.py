@@ -45,11 +45,13 @@ def test_layout():
     table_set.termination[4, 1] = 0x8001
     table_set.f[4, 2, 5] = 0b101
     table_set.g[8, 1, 7, 3] = 0b1001
+    table_set.stop[3, 16] = 1
     data = image.pack(table_set)
 
     ok = bit(data, 0, 0) == 1
     ok &= all(bit(data, 0, 36 + i) == 1 for i in range(10))
     ok &= bit(data, 0, 35) == 0 and bit(data, 0, 46) == 0
+    ok &= bit(data, 1, 20 * 3 + 16) == 1
     f_bit = 3 * (8 * 2 + 5)
     ok &= [bit(data, 2 + 6 * 4 + f_bit // 128, f_bit % 128 + i) for i in range(3)] == [1, 0, 1]
     g_bit = 192 + 4 * (64 + 8 * 7 + 3)
@@ -62,7 +64,34 @@ def test_layout():
     ok &= [bit(data, 56 + termination_bit // 128, termination_bit % 128 + i)
            for i in range(16)] == [1] + [0] * 14 + [1]
     ones = sum(bin(byte).count("1") for byte in data[: image.CRC_BYTE])
-    check("fields sit at their documented bits", ok and ones == 1 + 10 + 2 + 2 + 2 + 2)
+    check("fields sit at their documented bits", ok and ones == 1 + 10 + 1 + 2 + 2 + 2 + 2)
+
+    # Every stop bit on its own, by level index and K bucket
+    misplaced = []
+    for level_index in range(image.STOP_LEVELS):
+        for bucket in range(image.STOP_BUCKETS):
+            table_set = image.TableSet()
+            table_set.termination = np.zeros((9, 3), dtype=np.int64)
+            table_set.stop[level_index, bucket] = 1
+            data = image.pack(table_set)
+            position = 128 + 20 * level_index + bucket
+            lone = (data[position // 8] == 1 << (position % 8)
+                    and sum(bin(byte).count("1") for byte in data[: image.CRC_BYTE]) == 1)
+            parsed = image.parse(data)
+            if not lone or not np.array_equal(parsed.stop, table_set.stop):
+                misplaced.append((level_index, bucket))
+    check("stop bit S[l][b] sits at beat 1 bit 20l + b", not misplaced, str(misplaced[:4]))
+    levels = [image.stop_level(level) for level in (1, 2, 4, 8, 16)] + [image.stop_level(8, True)]
+    buckets = [image.stop_bucket(k) for k in (36, 43, 44, 56, 163, 164)]
+    refused = 0
+    for k in (35, 165):
+        try:
+            image.stop_bucket(k)
+        except ValueError:
+            refused += 1
+    check("level indices and K buckets follow the interface",
+          levels == [0, 1, 2, 3, 4, 5] and buckets == [0, 0, 1, 2, 15, 16] and refused == 2,
+          f"{levels} {buckets}")
 
     # Metric and thresholds of neighbouring depths and classes must not overlap
     table_set = image.TableSet()
@@ -84,8 +113,10 @@ def test_round_trip(rng):
     table_set.termination = rng.integers(0, 1 << 16, (9, 3))
     table_set.f = rng.integers(0, 8, (9, 8, 8))
     table_set.g = rng.integers(0, 16, (9, 2, 8, 8))
+    table_set.stop = rng.integers(0, 2, (image.STOP_LEVELS, image.STOP_BUCKETS))
     parsed = image.parse(image.pack(table_set))
     same = (parsed.thresholds == table_set.thresholds
+            and np.array_equal(parsed.stop, table_set.stop)
             and np.array_equal(parsed.metric, table_set.metric)
             and np.array_equal(parsed.termination, table_set.termination)
             and np.array_equal(parsed.f, table_set.f) and np.array_equal(parsed.g, table_set.g)
@@ -115,7 +146,9 @@ def test_crc(rng):
 def reserved_bits_clear(data):
     word = int.from_bytes(data, "little")
     mask = ((1 << 16) - 2) | (((1 << 128) - 1) ^ ((1 << 86) - 1))
-    mask |= ((1 << 128) - 1) << 128
+    stop_bits = sum(((1 << image.STOP_BUCKETS) - 1) << (20 * level)
+                    for level in range(image.STOP_LEVELS))
+    mask |= (((1 << 128) - 1) ^ stop_bits) << 128
     for depth in range(image.DEPTHS):
         mask |= (((1 << 64) - 1) << 704) << (256 + 768 * depth)
     mask |= ((1 << 32) - 1) << (56 * 128 + 864)
@@ -127,24 +160,46 @@ def test_termination_file():
     # The loader reads the documented lines and refuses anything else
     with tempfile.TemporaryDirectory() as scratch:
         path = Path(scratch) / "termination.txt"
-        path.write_text("# comment\nib4 3 6 100 200 300\nuniform3 15 0 1 2 65535\n")
-        table = gen_tables.load_termination(path)
-        ok = (table[("ib4", 3)][6].tolist() == [100, 200, 300]
-              and table[("uniform3", 15)][0].tolist() == [1, 2, 65535]
-              and int(table[("ib4", 3)][5].min()) == image.DISABLED_TERMINATION
-              and int(table[("ib3", 0)].min()) == image.DISABLED_TERMINATION)
+        path.write_text("# comment\nib4 3 6 100 200 300\nuniform3 15 0 1 2 65535\n"
+                        "stop ib3 7 5 0x1ffff  # PBCH\nstop ib3 7 0 0x00005\n"
+                        "stop uniform4 0 3 0x0\n")
+        thresholds, stops = gen_tables.load_termination(path)
+        ok = (thresholds[("ib4", 3)][6].tolist() == [100, 200, 300]
+              and thresholds[("uniform3", 15)][0].tolist() == [1, 2, 65535]
+              and int(thresholds[("ib4", 3)][5].min()) == image.DISABLED_TERMINATION
+              and int(thresholds[("ib3", 0)].min()) == image.DISABLED_TERMINATION)
+        stop_ok = (stops[("ib3", 7)][5].tolist() == [1] * 17
+                   and stops[("ib3", 7)][0].tolist() == [1, 0, 1] + [0] * 14
+                   and int(stops[("ib3", 7)][1:5].sum()) == 0
+                   and sum(int(table.sum()) for table in stops.values()) == 19)
         refused = 0
         bad_lines = ("ib4 3 6 100 200", "ib5 3 6 1 2 3", "ib4 16 0 1 2 3", "ib4 0 9 1 2 3",
-                     "ib4 0 0 1 2 65536", "ib4 0 0 1 2 x", "ib4 0 0 1 2 3\nib4 0 0 1 2 3")
+                     "ib4 0 0 1 2 65536", "ib4 0 0 1 2 x", "ib4 0 0 1 2 3\nib4 0 0 1 2 3",
+                     "ib4 0 0 1 2 1_0", "ib4 0 0 -1 2 3")
         for line in bad_lines:
             path.write_text(line + "\n")
             try:
                 gen_tables.load_termination(path)
             except ValueError:
                 refused += 1
+        stop_refused = 0
+        bad_stops = ("stop ib4 0 0", "stop ib4 0 0 0x1 2", "stop ib5 0 0 0x1",
+                     "stop ib4 16 0 0x1", "stop ib4 0 6 0x1", "stop ib4 0 -1 0x1",
+                     "stop ib4 0 0 0x20000", "stop ib4 0 0 1", "stop ib4 0 0 0x",
+                     "stop ib4 0 0 0xg", "stop ib4 0 0 0x1_0", "stop ib4 0 0 17",
+                     "stop ib4 0 0 0x1\nstop ib4 0 0 0x2")
+        for line in bad_stops:
+            path.write_text(line + "\n")
+            try:
+                gen_tables.load_termination(path)
+            except ValueError:
+                stop_refused += 1
     check("termination file lines are read by family, set and class", ok)
+    check("stop lines are read by family, set and level", stop_ok)
     check("malformed termination lines are refused", refused == len(bad_lines),
           f"{refused} of {len(bad_lines)}")
+    check("malformed stop lines are refused", stop_refused == len(bad_stops),
+          f"{stop_refused} of {len(bad_stops)}")
 
 
 def test_fixed_point():
@@ -177,7 +232,7 @@ def test_committed_images():
     check("committed images equal the generator output", not stale, f"stale={stale[:4]}")
 
     problems = []
-    termination = gen_tables.load_termination()
+    termination, stops = gen_tables.load_termination()
     for kind in KINDS:
         for index in range(gen_tables.SET_COUNT):
             path = IMAGES / f"{kind}_{index:02d}.bin"
@@ -191,6 +246,8 @@ def test_committed_images():
                 problems.append(f"{path.name} thresholds")
             if not np.array_equal(table_set.termination, termination[(kind, index)]):
                 problems.append(f"{path.name} termination")
+            if not np.array_equal(table_set.stop, stops[(kind, index)]):
+                problems.append(f"{path.name} stop bits")
             if not reserved_bits_clear(data):
                 problems.append(f"{path.name} reserved bits")
     check("every image parses with sane fields", not problems, str(problems[:4]))
@@ -200,24 +257,107 @@ def test_committed_images():
           and 0 < codes[0] and codes[-1] < 4096)
 
 
+def reachable_entries(table_set):
+    """Entries a decode can look up, found by following the magnitude sets from the channel"""
+    entries = {"f": np.zeros((9, 8, 8), dtype=bool), "g": np.zeros((9, 2, 8, 8), dtype=bool),
+               "metric": np.zeros((9, 8), dtype=bool)}
+    inputs = np.zeros(8, dtype=bool)
+    inputs[: 4 if table_set.three_bit else 8] = True
+    inputs[7] = True
+    for depth in range(9):
+        pair = inputs[:, None] & inputs[None, :]
+        entries["f"][depth] = pair
+        entries["g"][depth] = pair[None].repeat(2, axis=0)
+        outputs = np.zeros(8, dtype=bool)
+        outputs[table_set.f[depth][pair]] = True
+        outputs[table_set.g[depth][entries["g"][depth]] & 7] = True
+        entries["metric"][depth] = outputs
+        inputs = outputs
+    return entries
+
+
+def test_reachability():
+    # The generator's check against this one, and its refusal of an entry left undesigned
+    same = True
+    for kind in KINDS:
+        for index in (0, 7, 15):
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            theirs = gen_tables.reachable(table_set)
+            ours = reachable_entries(table_set)
+            same &= all(np.array_equal(theirs[key], ours[key]) for key in ours)
+    check("reachable entries follow the channel magnitudes of the mode", same)
+
+    table_set = image.load(IMAGES / "ib3_05.bin")
+    entries = reachable_entries(table_set)
+    full = {key: np.ones_like(value) for key, value in entries.items()}
+    refused = 0
+    holes = (("f", (0, 7, 2)), ("g", (0, 0, 7, 7)), ("metric", (2, int(table_set.f[2, 7, 7]))))
+    for kind, cell in holes:
+        placed = {key: value.copy() for key, value in full.items()}
+        placed[kind][cell] = False
+        try:
+            gen_tables.check_reachable("test", table_set, placed)
+        except RuntimeError:
+            refused += 1
+    unreachable = {key: value.copy() for key, value in full.items()}
+    unreachable["f"][0, 5, 5] = unreachable["g"][0, 1, 4, 6] = False
+    try:
+        gen_tables.check_reachable("test", table_set, unreachable)
+        passed = True
+    except RuntimeError:
+        passed = False
+    check("an undesigned reachable entry stops the generator, an unreachable one does not",
+          refused == len(holes) and passed, f"{refused} of {len(holes)} refused")
+
+
+def falling_lines(table, entries):
+    """Neighbouring reachable cells of an 8x8 table, along a row or a column, whose
+    value falls as the magnitude grows"""
+    falls = []
+    for first in range(8):
+        for line in ([(first, b) for b in range(8)], [(a, first) for a in range(8)]):
+            cells = [cell for cell in line if entries[cell]]
+            falls += [(low, high) for low, high in zip(cells, cells[1:])
+                      if table[high] < table[low]]
+    return falls
+
+
 def test_design():
     # Check the properties that every information-bottleneck set must have
     problems = []
     for kind in ("ib4", "ib3"):
-        classes = 4 if kind.endswith("3") else 8
         for index in range(gen_tables.SET_COUNT):
             table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
-            metric = table_set.metric[:, :classes]
+            entries = reachable_entries(table_set)
+            metric = table_set.metric
             if (np.any(np.diff(metric, axis=1) < 0) or metric.max() != gen_tables.METRIC_MAX
                     or metric.min() < 1):
                 problems.append(f"{kind}_{index:02d} metric {metric.tolist()}")
-            agree = table_set.g[:, 1, :classes, :classes]
-            if np.any(agree >> 3):
+            agree = table_set.g[:, 1]
+            if np.any((agree >> 3) & entries["g"][:, 1]):
                 problems.append(f"{kind}_{index:02d} agreeing g cell flips the sign")
-            if np.any(np.diff(agree & 7, axis=2) < 0):
-                problems.append(f"{kind}_{index:02d} agreeing g falls as |b| grows")
-    check("information-bottleneck sets have sane metrics and g tables", not problems,
-          str(problems[:4]))
+            for depth in range(9):
+                if falling_lines(agree[depth] & 7, entries["g"][depth, 1]):
+                    problems.append(f"{kind}_{index:02d} depth {depth + 1} agreeing g falls")
+                if falling_lines(table_set.f[depth], entries["f"][depth]):
+                    problems.append(f"{kind}_{index:02d} depth {depth + 1} f falls")
+    check("information-bottleneck sets have sane metrics, and f and agreeing g never fall "
+          "as a reachable magnitude grows", not problems, str(problems[:4]))
+
+    # Both modes carry eight magnitudes after the channel, and 3-bit sets quantize with
+    # three thresholds
+    problems = []
+    for kind in KINDS:
+        for index in range(gen_tables.SET_COUNT):
+            table_set = image.load(IMAGES / f"{kind}_{index:02d}.bin")
+            entries = reachable_entries(table_set)
+            if kind.endswith("3") and table_set.thresholds[3:] != [1023] * 4:
+                problems.append(f"{kind}_{index:02d} thresholds T4 to T7")
+            depth_one = [int(m) for m in np.flatnonzero(entries["metric"][0])]
+            if kind.startswith("ib") and depth_one != list(range(8)):
+                problems.append(f"{kind}_{index:02d} depth-1 outputs {depth_one}")
+    check("3-bit sets use T1 to T3 and every set reaches eight magnitudes after the channel",
+          not problems, str(problems[:4]))
 
     # Uniform sets repeat one table, information-bottleneck sets differ by depth
     same, differ = True, True
@@ -248,15 +388,13 @@ def quantize(table_set, values):
     count = 3 if table_set.three_bit else 7
     thresholds = np.asarray(table_set.thresholds[:count])
     magnitude = (np.abs(values)[:, None] >= thresholds[None, :]).sum(1)
+    magnitude = np.where(values == 511, 7, magnitude)
     return np.where(values < 0, 8, 0) | magnitude
 
 
 def lut_sc_decode(table_set, values, params):
     """Successive cancellation on 4-bit indices through the image tables"""
     u = np.zeros(params.N, dtype=np.int64)
-
-    def clamp(magnitude):
-        return np.minimum(magnitude, 3) if table_set.three_bit else magnitude
 
     def node(level, base, indices):
         if level == 0:
@@ -265,12 +403,11 @@ def lut_sc_decode(table_set, values, params):
         depth = params.n - level + 1
         half = 1 << (level - 1)
         a, b = indices[:half], indices[half:]
-        magnitude_a, magnitude_b = clamp(a & 7), clamp(b & 7)
-        left_in = ((a ^ b) & 8) | clamp(table_set.f[depth - 1][magnitude_a, magnitude_b])
+        left_in = ((a ^ b) & 8) | table_set.f[depth - 1][a & 7, b & 7]
         left = node(level - 1, base, left_in)
         agree = (((a >> 3) ^ left) == (b >> 3)).astype(np.int64)
-        entry = table_set.g[depth - 1][agree, magnitude_a, magnitude_b]
-        right_in = (((b >> 3) ^ (entry >> 3)) << 3) | clamp(entry & 7)
+        entry = table_set.g[depth - 1][agree, a & 7, b & 7]
+        right_in = (((b >> 3) ^ (entry >> 3)) << 3) | (entry & 7)
         right = node(level - 1, base + half, right_in)
         return np.concatenate([left ^ right, right])
 
@@ -329,6 +466,7 @@ def main():
     test_termination_file()
     test_fixed_point()
     test_committed_images()
+    test_reachability()
     test_design()
     test_decoding(rng)
     print(f"{results['passed']} passed, {results['failed']} failed")
