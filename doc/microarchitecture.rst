@@ -283,7 +283,7 @@ Rate recovery
 Set choice and quantizer
    ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide``, ``StStop`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level.
 
-   When the set was not forced and is mapped, ``StDecide`` moves to ``StStop``, which reads image beat 1 of the chosen bank through the table port as a single request. The bit position 20l + b is worked out when the pair starts, from the level (5 for PBCH) and the K bucket ``(K - 36) >> 3``. The returned bit is registered, and a set bit ends the pair with a done and ``stop_o`` high, without a copy or a quantizer pass. A clear bit returns to ``StDecide``, which then starts the copy. The stop read is made for every pair and never taken from a table-copy half, because a later pair may skip the copy of that half. It adds a few cycles to the front end of an unforced pair (the read latency of the table port and two state cycles). The response of the stop read is neither counted as a copy row nor written to the table copy.
+   When the set was not forced and is mapped, ``StDecide`` moves to ``StStop``, which reads image beat 1 of the chosen bank through the table port as a single request. The bit position 20l + b is worked out when the pair starts, from the level (5 for PBCH) and the K bucket ``(K - 36) >> 3``. The returned bit is registered, and a set bit ends the pair with a done and ``stop_o`` high, without a copy or a quantizer pass. A clear bit returns to ``StDecide``, which then starts the copy. The stop read is made for every pair and never taken from a table-copy half, because a later pair may skip the copy of that half. With the store's read latency of two cycles and a grant at once, it adds five cycles to the front end of an unforced pair, which the decode of the pair ahead hides whenever the decode takes longer. The response of the stop read is neither counted as a copy row nor written to the table copy.
 
    In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. Beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it. A value counts the thresholds T_1 to T_7 it reaches, or T_1 to T_3 with a 3-bit set. The value +511 of a shortened position gets magnitude 7 in both modes, whatever the thresholds.
 
