@@ -332,7 +332,7 @@ Timing and area
 
 The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of both builds, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage. The plan tree registers the node size of every leaf position ahead of its walk, the CRC checks the eight lanes of a window side by side, and the index memory decodes its pointers to copies ahead of the level select.
 
-Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap, so no half select lies on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. Three more followed, again with every cycle count kept. The PE lanes decode their magnitudes to one-hot before the lookup, and the index memory's channel select follows the registered operation depth. The sequencer registers the children of every path while the sorter runs, so a fork step only selects them. The order unit picks the node's lane span after its counts instead of masking the positions first. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` the whole core now meets the clock with 136 ps. Its worst path runs from the operation level of the sequencer through the index memory and a lane lookup back into the index memory. No layout has been run.
+Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap, so no half select lies on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. Three more followed, again with every cycle count kept. The PE lanes decode their magnitudes to one-hot before the lookup, and the index memory's channel select follows the registered operation depth. The sequencer registers the children of every path while the sorter runs, so a fork step only selects them. The order unit picks the node's lane span after its counts instead of masking the positions first. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` the whole core now meets the clock with 136 ps. Its worst path runs from the operation level of the sequencer through the index memory and a lane lookup back into the index memory. With the stop read and without the 3-bit clamp, the same call gives 492,617 cells, 69,855 registers and an area of 68,816 µm², and the core meets the clock with 45 ps on the same path (18 ps by the layout estimate). No layout has been run.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
