@@ -258,7 +258,7 @@ module cb_core
   assign fe_retire = (fe_kill_q || (fe_done_q && fe_stop_q)) && !rrec_busy && !quant_busy
                    && !front_valid_q && !(prep_pending_q && prep_ready);
 
-  // Drop a plan built for a killed pair, or withdraw its request if the plan never took it
+  // Drop a plan built for a retired pair, or withdraw its request if the plan never took it
   assign plan_drop = (fe_retire && prep_pending_q) || (plan_drop_q && plan_ready);
 
   // Hold the aborted or stopped result of a front-end pair beside the result register.
