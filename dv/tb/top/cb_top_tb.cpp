@@ -368,3 +368,136 @@ void tb_model_reset() {
 }
 
 }  // extern "C"
+
+// Stop bits and set choice, worked out here from the interface specification
+
+namespace {
+
+constexpr int kStopBeat = 1;
+constexpr int kCrcBytes = 1008;
+
+uint32_t image_crc(const uint8_t *bytes, int count) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int i = 0; i < count; i++) {
+    crc ^= bytes[i];
+    for (int bit = 0; bit < 8; bit++) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+  }
+  return crc ^ 0xFFFFFFFFu;
+}
+
+void image_seal(std::vector<uint8_t> &image) {
+  uint32_t crc = image_crc(image.data(), kCrcBytes);
+  for (int i = 0; i < 4; i++) image[kCrcBytes + i] = static_cast<uint8_t>(crc >> (8 * i));
+}
+
+int level_index(int level, int pbch) {
+  if (pbch) return 5;
+  switch (level) {
+    case 1:
+      return 0;
+    case 2:
+      return 1;
+    case 4:
+      return 2;
+    case 8:
+      return 3;
+    case 16:
+      return 4;
+    default:
+      return -1;
+  }
+}
+
+// Set chosen from the mean magnitude, -128 read as -127
+int choose_set(const int8_t *llr, int e, const uint16_t *boundary) {
+  int64_t sum = 0;
+  for (int k = 0; k < e; k++) sum += llr[k] < 0 ? (llr[k] == -128 ? 127 : -llr[k]) : llr[k];
+  int set = 0;
+  for (int b = 0; b < CBM_NUM_BOUNDARIES; b++)
+    if (16 * sum >= static_cast<int64_t>(boundary[b]) * e) set++;
+  return set;
+}
+
+}  // namespace
+
+extern "C" {
+
+int tb_image_copy(int id) {
+  std::vector<uint8_t> image = g_images.at(id);
+  g_images.push_back(image);
+  return static_cast<int>(g_images.size()) - 1;
+}
+
+// Set or clear one bit of an image beat and write its CRC-32 again
+void tb_image_set_bit(int id, int beat, int bit, int value) {
+  std::vector<uint8_t> &image = g_images.at(id);
+  uint8_t &byte = image.at(16 * beat + bit / 8);
+  uint8_t mask = static_cast<uint8_t>(1u << (bit % 8));
+  byte = value ? static_cast<uint8_t>(byte | mask) : static_cast<uint8_t>(byte & ~mask);
+  image_seal(image);
+}
+
+int tb_image_bit(int id, int beat, int bit) {
+  return (g_images.at(id).at(16 * beat + bit / 8) >> (bit % 8)) & 1;
+}
+
+// Set that a candidate of the fill chooses from the boundaries of the last commit
+int tb_fill_set(int fill_id, int first_unit, int level) {
+  const Fill *fill = find_fill(fill_id);
+  if (!fill || g_generations.empty() || first_unit + level > fill->units) return -1;
+  return choose_set(fill->llr.data() + static_cast<size_t>(first_unit) * kLlrsPerUnit,
+                    kLlrsPerUnit * level, g_generations.back().boundary);
+}
+
+// 1 when a pair is stopped at a generation, -1 when the pair is unknown
+int tb_pair_stopped(int job_index, int pair, int generation) {
+  if (job_index < 0 || job_index >= static_cast<int>(g_jobs.size())) return -1;
+  if (generation < 0 || generation >= static_cast<int>(g_generations.size())) return -1;
+  const Job &job = g_jobs[job_index];
+  const Fill *fill = find_fill(job.fill);
+  if (!fill) return -1;
+
+  // Find the candidate and size of the pair
+  int count = job.words.header1 & 0x1FF;
+  int number = 0;
+  int cand = -1;
+  int size = -1;
+  for (int c = 0; c < count && c < 256 && cand < 0; c++) {
+    int mask = (job.words.cand[c] >> 16) & 0xF;
+    for (int s = 0; s < 4; s++) {
+      if (!((mask >> s) & 1)) continue;
+      if (number++ == pair) {
+        cand = c;
+        size = s;
+        break;
+      }
+    }
+  }
+  if (cand < 0) return -1;
+
+  // Invalid pairs and forced sets never stop
+  uint32_t word = job.words.cand[cand];
+  uint32_t size_word = job.words.size[size];
+  int first_unit = word & 0xFF;
+  int level = (word >> 8) & 0x1F;
+  int a = size_word & 0xFF;
+  int pbch = (size_word >> 8) & 1;
+  int valid = (size_word >> 31) & 1;
+  int force = (job.words.header1 >> 24) & 1;
+  int l = level_index(level, pbch);
+  int k = pbch ? 56 : (a < 12 ? 12 : a) + 24;
+  int e = kLlrsPerUnit * level;
+  if (!valid || l < 0 || (!pbch && (a == 0 || a > 140)) || (pbch && level != 8)) return 0;
+  if (first_unit + level > fill->received_units || k > e || force) return 0;
+
+  // Stop bit of the chosen set, if it is mapped
+  const Snapshot &state = g_generations[generation];
+  int set = choose_set(fill->llr.data() + static_cast<size_t>(first_unit) * kLlrsPerUnit, e,
+                       state.boundary);
+  if (!((state.set_valid >> set) & 1)) return 0;
+  int bit = 20 * l + (k - 36) / 8;
+  const uint8_t *image = state.images.data() + set * CBM_IMAGE_BYTES + 16 * kStopBeat;
+  return (image[bit / 8] >> (bit % 8)) & 1;
+}
+
+}  // extern "C"

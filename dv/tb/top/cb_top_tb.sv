@@ -741,6 +741,7 @@ module cb_top_tb #(
     int status_got;
     int cycles;
     int mismatches = 0;
+    bit stopped;
     if (expected.size() == 0) begin
       fail($sformatf("record %0d not expected (tag %h pair %0d)", index, record[15:0],
                      record[23:16]));
@@ -799,8 +800,9 @@ module cb_top_tb #(
     compare_field("payload length", record, want, 108, 8, mismatches);
     compare_field("payload", record, want, 116, 140, mismatches);
 
-    // Range-check the cycle count
-    if (status <= StatusEarlyTerm) begin
+    // Range-check the cycle count, which is 0 for a stopped pair
+    stopped = stop_record(entry.job, entry.pair, generation, want);
+    if (status <= StatusEarlyTerm && !stopped) begin
       if (cycles == 0) begin
         fail("decoded record with a cycle count of 0");
         mismatches++;
@@ -1250,6 +1252,7 @@ module cb_top_tb #(
   `include "cb_top_tb_abort.svh"
   `include "cb_top_tb_codes.svh"
   `include "cb_top_tb_sched.svh"
+  `include "cb_top_tb_stop.svh"
 
   // Test runner
   initial begin
@@ -1298,7 +1301,8 @@ module cb_top_tb #(
       last_set = -1;
       arm_watchdog(watchdog);
       $display("[%0d] %s: start", cycle, test_name);
-      run_test(test_name);
+      if (stop_test_known(test_name)) run_stop_test(test_name);
+      else run_test(test_name);
       watchdog_limit = 0;
       $display("[%0d] %s: %0d records (ok %0d, crc-fail %0d, early-term %0d, invalid %0d, no-table %0d, aborted %0d, skipped %0d), decode cycles max %0d",
                cycle, test_name, records_checked, status_count[0], status_count[1],
