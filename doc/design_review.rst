@@ -123,3 +123,37 @@ A separate review read the plan and the requirements and reported six cases. Eac
      - high
      - IDLE also requires that no fill is open, including one whose source pauses.
      - top-level ``stop_fill``
+
+Third revision
+--------------
+
+The plan was revised for stop bits and the 3-bit mode as a channel quantizer, and reviewed again in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16. Level 2 at K = 164 (E = 216, N = 256) shortens d216 to d255, which the front end sets to magnitude 7. With the clamp gone, magnitude 7 reaches the depth-1 f and g of a 3-bit set, whose tables were built for magnitudes 0 to 3.
+     - high
+     - The 3-bit sets are designed for channel classes 0 to 3 and 7, and their f, g and metric tables keep eight magnitudes at every depth.
+     - top-level ``mode_alternate`` (shortened codes at levels 1 and 2 in 3-bit sets, clean frames required to decode), and the 3-bit points of ``sweep-accuracy`` at level 2, A = 140
+   * - 17. A level-8 noise candidate at K = 164 has the mean magnitude of K = 124 frames of the same code class at their 1% point, so a mask keyed by code class cannot stop noise at the largest DCI size without losing those frames.
+     - high
+     - Stop bits by level and by K bucket of eight values in every image.
+     - ``core-noise`` on the RTL at AL 4 and AL 8, K = 164, and the per-code shares of ``sweep-noise``. Top-level ``stop_mix`` checks the level and bucket indexing against the specification
+   * - 18. A level-16 DCI 0.5 dB above its 1% point, from a demapper whose noise estimate is 1.5 dB high, falls into a stopped set.
+     - high
+     - The interface specification states the LLR scale, and the stop bits and thresholds are calibrated at that scale and at LLRs 1 dB below it.
+     - ``sweep-accuracy`` with ``SWEEP_SCALE_DB=-1``, with termination on and off
+   * - 19. The mask and three checkpoints, each allowed to lose 0.1% of frames, add up to 0.4%.
+     - medium
+     - One allowance of 0.1% per code, shared by the stop bits and the checkpoints and calibrated together.
+     - ``sweep-calibrate``, and ``sweep-accuracy``, which reports every gap with termination on and off
+   * - 20. A stopped pair that waits in the front end for the decode ahead of it saves little, because the next pair's front end waits with it.
+     - medium
+     - The front end hands the stopped result over at once and takes the next pair, and the reorder buffer restores pair order.
+     - top-level ``stop_mix`` (on one core, 8 full decodes with a stopped pair after each against the decodes alone), ``stop_backpressure`` and ``stop_abort``
