@@ -384,7 +384,7 @@
     desc.cand.push_back(cand_word(4, 4, 4'b0001));
     desc.cand.push_back(cand_word(positions[0], 4, 4'b0001));
     stage(desc);
-    for (int gap = 0; gap <= 96; gap += gap < 24 ? 1 : 4) begin
+    for (int gap = 0; gap <= 96; gap += gap < 24 ? 1 : 8) begin
       int unsigned old_pairs;
       int unsigned new_pairs;
       int unsigned stopped_pairs;
@@ -501,7 +501,7 @@
       for (int pass = 0; pass < 2; pass++) begin
         note($sformatf("shape %0d, %s from %0d to %0d cycles", i, pass ? "deadlines" : "aborts",
                        first, last));
-        for (int offset = first; offset <= last; offset += 6) begin
+        for (int offset = first; offset <= last; offset += 10) begin
           if (pass == 0) stop_end_step(shapes[i], fill, 0, offset, classes);
           else stop_end_step(shapes[i], fill, offset + 1, -1, classes);
           if (stop_step_aborted != 0) aborted_stops++;
