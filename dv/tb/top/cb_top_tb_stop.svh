@@ -47,6 +47,7 @@
     return 20 * index + (k - 36) / 8;
   endfunction
 
+  // Shortened codes as the decoder algorithm document defines them
   function automatic bit stop_shortened(int level, int a_len);
     int k = (a_len < 12 ? 12 : a_len) + 24;
     int e = 108 * level;
@@ -70,17 +71,11 @@
     for (int b = 120; b < 128; b++) bits.push_back(b);
   endfunction
 
-  // Image families: 0 uniform 4-bit, 1 uniform 3-bit, 2 alternating modes, 3 ib4
-  function automatic int stop_base(int family, int set);
-    case (family)
-      1: return image_uniform3[set];
-      2: begin
-        if (set % 2 == 1) return set % 4 == 1 ? image_ib3[set] : image_uniform3[set];
-        return set % 4 == 0 ? image_ib4[set] : image_uniform4[set];
-      end
-      3: return image_ib4[set];
-      default: return image_uniform4[set];
-    endcase
+  // ib4 in every set, or modes alternating by set with both families of each mode
+  function automatic int stop_base(bit alternate, int set);
+    if (!alternate) return image_ib4[set];
+    if (set % 2 == 1) return set % 4 == 1 ? image_ib3[set] : image_uniform3[set];
+    return set % 4 == 0 ? image_ib4[set] : image_uniform4[set];
   endfunction
 
   // Commit the default boundaries alone, so that the sets of a fill are known
@@ -91,11 +86,11 @@
   endtask
 
   // Load every set with its derived image, four at a time because only four banks are free
-  task automatic stop_load(int family, bit reserved = 0);
+  task automatic stop_load(bit alternate, bit reserved = 0);
     for (int s = 0; s < 16; s++) begin
       stop_list_t bits = stop_bits_of[s];
       if (reserved) stop_add_reserved(bits);
-      stop_set_image[s] = stop_image(stop_base(family, s), bits);
+      stop_set_image[s] = stop_image(stop_base(alternate, s), bits);
       stop_mode_of[s] = tb_image_bit(stop_set_image[s], 0, 0);
       load_set(s, stop_set_image[s]);
       if (s % 4 == 3) commit(16'hF << (s - 3));
@@ -127,7 +122,7 @@
     wait_core_states(single ? (all_states(2) & 8'hFC) : all_states(0));
   endtask
 
-  // Noise fill with clean frames of the stop tests at levels 16 and 4
+  // Noise fill with clean level-16 frames at units 0 and 16
   function automatic int stop_fill();
     int fill = new_fill(StopFillUnits, 4, 8);
     place(fill, 0, frame(0, 140, 16, 0));
@@ -187,7 +182,7 @@
     for (int u = 48; u < 64; u++) void'(stop_at(fill, u, 1, 40));
     foreach (stop_bits_of[s])
       if (stop_bits_of[s].size() != 0) note($sformatf("set %0d stops bits %p", s, stop_bits_of[s]));
-    stop_load(3, 1);
+    stop_load(0, 1);
     stopped_before = stopped_records;
     decoded_before = status_count[StatusOk] + status_count[StatusCrcFail] +
                      status_count[StatusEarlyTerm];
@@ -282,9 +277,10 @@
     stop_single_core(0);
   endtask
 
-  // Set commit sweep: gap cycles from the doorbell to the commit that flips the stop bit
+  // Image of the target set that has the stop bit is mapped
   bit stop_commit_state = 1;
 
+  // One job with a commit that flips the stop bit, presented gap cycles after the doorbell
   task automatic stop_commit_step(input job_desc desc, input int fill, input int target,
                                   input int image_on, input int image_off, input int unsigned gap,
                                   output int unsigned old_pairs, output int unsigned new_pairs,
@@ -369,9 +365,9 @@
     if (positions.size() < 3) $fatal(1, "only %0d noise candidates in set %0d", positions.size(),
                                       target);
     void'(stop_at(fill, 16, 4, 140));
-    stop_load(3);
+    stop_load(0);
     image_on = stop_set_image[target];
-    image_off = stop_image(stop_base(3, target), {});
+    image_off = stop_image(stop_base(0, target), {});
     stop_commit_state = 1;
     note($sformatf("set %0d flips its stop bit for level 4 and K = 164", target));
 
@@ -481,7 +477,7 @@
     fill = stop_fill();
     void'(stop_at(fill, 32, 16, 140));
     void'(stop_at(fill, 48, 16, 140));
-    stop_load(3);
+    stop_load(0);
 
     // A stopped pair first, and a stopped pair behind a decode on the same core
     shapes[0] = new_job('h61);
@@ -532,7 +528,7 @@
     fill = stop_fill();
     void'(stop_at(fill, 32, 16, 140));
     void'(stop_at(fill, 48, 16, 140));
-    stop_load(3);
+    stop_load(0);
     stop_single_core(1);
     desc = new_job('h70);
     desc.size_word[0] = size_word(140);
@@ -608,7 +604,7 @@
     if (floor_set >= 15) $fatal(1, "noise reaches set %0d", floor_set - 1);
     for (int s = 0; s < floor_set; s++)
       for (int l = 0; l < 6; l++) for (int b = 0; b < 17; b++) stop_bits_of[s].push_back(20 * l + b);
-    stop_load(3);
+    stop_load(0);
     note($sformatf("sets 0 to %0d stop every code", floor_set - 1));
 
     forced_sets = '{-1, floor_set - 1, 0};
@@ -665,7 +661,7 @@
     job_desc descs[2];
     start_block(-1, StopRingBase, 8);
     stop_boundaries();
-    stop_load(2);
+    stop_load(1);
     stop_single_core(1);
     fill = new_fill(StopFillUnits, 0);
 
