@@ -552,7 +552,7 @@
     holds.push_back(offsets[2]);
     holds.push_back(offsets[4] + 3);
     holds.push_back(offsets[7] + 500);
-    holds.push_back(20000);
+    holds.push_back(6000);
 
     foreach (holds[h]) begin
       longint unsigned accepted;
