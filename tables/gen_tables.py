@@ -20,6 +20,7 @@ import cb_frames as frames  # noqa: E402
 
 SCALE = 8
 SET_COUNT = 16
+RAISED_IB4_SETS = 2
 MEAN_LOW = 4
 MEAN_HIGH = 100
 OFFSET_LLR = Fraction(1, 2)
@@ -55,11 +56,12 @@ PI = Decimal("3.14159265358979323846264338327950288419716939937510582097494459")
 margins = {}
 
 
-def set_means():
-    """Mean |v| (8-bit units) of every set, on a geometric scale"""
+def set_means(offset=0):
+    """Mean |v| (8-bit units) of every set, on a geometric scale, moved up by offset steps"""
     with localcontext(DECIMAL):
         ratio = (Decimal(MEAN_HIGH) / MEAN_LOW).ln() / (SET_COUNT - 1)
-        return [Decimal(MEAN_LOW) * (ratio * i).exp() for i in range(SET_COUNT)]
+        return [Decimal(MEAN_LOW) * (ratio * (i + Decimal(offset))).exp()
+                for i in range(SET_COUNT)]
 
 
 def boundary_codes():
@@ -967,6 +969,9 @@ def generate(output, report=print, termination_path=TERMINATION_FILE):
                   "metric": np.ones((image.DEPTHS, 8), dtype=bool)}
     reach = {family: [0, 0, 0] for family in FAMILIES}
 
+    # Design the lowest ib4 sets at their upper boundary instead of their centre
+    raised = set_means(Decimal("0.5"))
+
     for index, mean in enumerate(set_means()):
         llr_mean = llr_mean_for(float(mean))
         pmf = value_pmf(llr_mean)
@@ -990,14 +995,21 @@ def generate(output, report=print, termination_path=TERMINATION_FILE):
 
             # Information-bottleneck set
             family = f"ib{bits}"
-            table_set, placed = ib_set(pmf, three_bit, codes, weights)
+            design_mean, design_pmf, design_snr, design_weights = mean, pmf, snr_db, weights
+            if not three_bit and index < RAISED_IB4_SETS:
+                design_mean = raised[index]
+                raised_llr_mean = llr_mean_for(float(design_mean))
+                design_pmf = value_pmf(raised_llr_mean)
+                design_snr = snr_of(raised_llr_mean)
+                design_weights = mix_weights(codes, design_snr)
+            table_set, placed = ib_set(design_pmf, three_bit, codes, design_weights)
             counts = check_reachable(f"{family}_{index:02d}", table_set, placed)
             reach[family] = [total + part for total, part in zip(reach[family], counts)]
             table_set.termination = termination[(family, index)]
             table_set.stop = stops[(family, index)]
             (output / f"{family}_{index:02d}.bin").write_bytes(image.pack(table_set))
-            report(f"set {index:2d} mean |v| {float(mean):6.2f}: {family} "
-                   f"at {float(snr_db):6.2f} dB thresholds {table_set.thresholds[:count]} "
+            report(f"set {index:2d} mean |v| {float(design_mean):6.2f}: {family} "
+                   f"at {float(design_snr):6.2f} dB thresholds {table_set.thresholds[:count]} "
                    f"metric {table_set.metric.tolist()}")
     for family in FAMILIES:
         report(f"{family}: reachable f, g and metric entries of all sets "
