@@ -7,10 +7,16 @@ ASAP7_LEF_DIR ?= $(FLOW_HOME)/platforms/asap7/lef
 # Simulator
 SIM ?= poppy
 SIM_FLAGS ?= --timescale 1ns/1ps
-SIM_RANDOM_INIT ?=
 
-# Compile and run a testbench: file list, top, seed, C/C++ files for DPI
-sim_run = $(SIM) sim $(SIM_FLAGS) $(SIM_RANDOM_INIT) -F $(1) $(4) --top $(2) --seed $(3)
+# Start every instance of the named modules from random register and memory contents:
+# seed, module names. An unknown name is ignored by the simulator, so the Makefile checks
+# the names before it passes them.
+sim_random_init = --two-state=random:$(1) $(addprefix --two-state-module ,$(2))
+
+# Compile and run a testbench: file list, top, seed, C/C++ files for DPI and options,
+# modules that start from random contents (none: every register starts unknown)
+sim_run = $(SIM) sim $(SIM_FLAGS) $(if $(strip $(5)),$(call sim_random_init,$(3),$(5))) \
+  -F $(1) $(4) --top $(2) --seed $(3)
 
 # Gate-level simulation
 include tools/netlist.mk
