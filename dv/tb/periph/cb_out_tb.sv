@@ -576,6 +576,11 @@ module cb_out_tb;
     ring_rd = '0;
     rec = '0;
     rec_last = 1'b0;
+
+    // Drop reset after time zero, so that registers started from random contents see the
+    // falling edge of their asynchronous reset
+    rst_n = 1'b1;
+    #0.5;
     apply_reset();
 
     // Review case of the space rule

@@ -1160,7 +1160,11 @@ module cb_sched_tb #(
     slot_gathers[1] = 0;
     for (int unsigned core = 0; core < NumCores; core++) core_busy[core] = 1'b0;
     staged = '{default: '0};
-    rst_n = 1'b0;
+
+    // Drop reset after time zero, so that registers started from random contents see the
+    // falling edge of their asynchronous reset
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     stage_we = 1'b0;
     stage_word = '0;
     stage_wdata = '0;
