@@ -6,8 +6,8 @@ TESTS += test-cb-fifo test-cb-ram
 
 test-cb-fifo:
 	@echo "test: cb_fifo_tb, seed $(SEED)"
-	$(call sim_run,$(COMMON_TB)/cb_fifo_tb.f,cb_fifo_tb,$(SEED),)
+	$(call sim_run,$(COMMON_TB)/cb_fifo_tb.f,cb_fifo_tb,$(SEED),,$(call random_start,cb_fifo))
 
 test-cb-ram:
 	@echo "test: cb_ram_tb, seed $(SEED)"
-	$(call sim_run,$(COMMON_TB)/cb_ram_tb.f,cb_ram_tb,$(SEED),)
+	$(call sim_run,$(COMMON_TB)/cb_ram_tb.f,cb_ram_tb,$(SEED),,$(call random_start,cb_ram_sp cb_ram_2p))

@@ -8,6 +8,8 @@ CORE_PAIRS ?= 300
 CORE_LONG_PAIRS ?= 3000
 CORE_LONG_SEEDS ?= 11 12 13 14
 CORE_BUDGET ?= 1500
+CORE_RANDOM = $(call random_start,cb_core)
+CORE_SLICE_RANDOM = $(call random_start,cb_core_slice)
 
 core_cases = $(CORE_BUILD)/cases_$(1)_$(2).txt
 
@@ -17,7 +19,7 @@ $(CORE_BUILD)/cases_%.txt: $(CORE_TB)/gen_core_cases.py $(CBM_DIR)/test_cbm.py d
 
 # Run the testbench in the simulator: seed, pair count, extra plusargs
 core_sim = $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(1),$(CORE_DPI) $(CORE_DPI_FLAGS) \
-  +cases=$(call core_cases,$(1),$(2)) +budget=$(CORE_BUDGET) $(3))
+  +cases=$(call core_cases,$(1),$(2)) +budget=$(CORE_BUDGET) $(3),$(CORE_RANDOM))
 
 .PHONY: core-test core-saved core-long core-verilator core-kill core-slice core-slice-icg
 
@@ -40,7 +42,7 @@ core-slice: $(call core_cases,$(SEED),$(CORE_PAIRS))
 	@echo "test: cb_core_slice drain and wake, seed $(SEED), $(CORE_PAIRS) pairs"
 	$(call sim_run,$(CORE_TB)/cb_core_slice_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
 	  +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) +budget=$(CORE_BUDGET) \
-	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS))
+	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS),$(CORE_SLICE_RANDOM))
 
 # The same run with the kit's own model of the clock-gate cell behind cb_clock_gate
 core-slice-icg: $(call core_cases,$(SEED),$(CORE_PAIRS)) $(NETLIST_GATE_LIST)
@@ -49,7 +51,7 @@ core-slice-icg: $(call core_cases,$(SEED),$(CORE_PAIRS)) $(NETLIST_GATE_LIST)
 	$(call netlist_sim_run,$(NETLIST_GATE_LIST),cb_core_tb,$(SEED),+incdir+$(CORE_TB) \
 	  $(CORE_TB)/cb_core_slice_tb.sv $(CORE_DPI) $(CORE_DPI_FLAGS) \
 	  +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) +budget=$(CORE_BUDGET) \
-	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS),$(ASAP7_SEQ_MODELS))
+	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS),$(ASAP7_SEQ_MODELS),$(CORE_SLICE_RANDOM))
 
 TESTS += core-slice-icg
 
@@ -60,7 +62,7 @@ core-saved:
 	@set -e; for cases in $(CORE_SAVED); do \
 	  echo "test: cb_core on $$cases"; \
 	  $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
-	    +cases=$$cases +budget=$(CORE_BUDGET)); \
+	    +cases=$$cases +budget=$(CORE_BUDGET),$(CORE_RANDOM)); \
 	done
 
 # Thousands of pairs on fixed seeds, with every read latency
@@ -110,7 +112,7 @@ core-agree-run-$(1):
 	  --output $(CORE_AGREE_BUILD)/$(1).txt --accuracy $(3)
 	@echo "agree: simulating $(1)"
 	@status=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_AGREE_SEED),$(CORE_DPI) \
-	  $(CORE_DPI_FLAGS) +cases=$(CORE_AGREE_BUILD)/$(1).txt +budget=$(CORE_BUDGET)) \
+	  $(CORE_DPI_FLAGS) +cases=$(CORE_AGREE_BUILD)/$(1).txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
 	  > $(CORE_AGREE_BUILD)/$(1).log 2>&1 || status=$$$$?; \
 	  echo "simulator exit status $$$$status" >> $(CORE_AGREE_BUILD)/$(1).log; \
 	  echo "agree: $(1) finished with exit status $$$$status"
@@ -181,7 +183,7 @@ core_noise_run = \
       --output $(CORE_NOISE_BUILD)/$$name.txt --noise $$point || exit 1; \
     echo "noise: simulating $$name"; \
     run=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_NOISE_SEED),$(CORE_DPI) \
-      $(CORE_DPI_FLAGS) +cases=$(CORE_NOISE_BUILD)/$$name.txt +budget=$(CORE_BUDGET)) \
+      $(CORE_DPI_FLAGS) +cases=$(CORE_NOISE_BUILD)/$$name.txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
       > $$log 2>&1 || run=$$?; \
     full=$$(sed -n 's/^cbm_tb: cycles of budget decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log); \
     noise=$$(sed -n 's/^cbm_tb: cycles of budget-noise decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log); \

@@ -6,4 +6,4 @@ TESTS += test-cb-path-sort
 
 test-cb-path-sort:
 	@echo "test: cb_path_sort_tb, seed $(SEED)"
-	$(call sim_run,$(PATH_TB)/cb_path_sort_tb.f,cb_path_sort_tb,$(SEED),)
+	$(call sim_run,$(PATH_TB)/cb_path_sort_tb.f,cb_path_sort_tb,$(SEED),,$(call random_start,cb_path_sort))

@@ -1,22 +1,24 @@
 # Unit tests of the ingest, scheduling and result units
 
 PERIPH_TB := dv/tb/periph
+LLR_IN_RANDOM = $(call random_start,cb_llr_in)
+SCHED_RANDOM = $(call random_start,cb_sched)
 
 TESTS += test-cb-out
 
 test-cb-out:
 	@echo "test: cb_out_tb, seed $(SEED)"
-	$(call sim_run,$(PERIPH_TB)/cb_out_tb.f,cb_out_tb,$(SEED),)
+	$(call sim_run,$(PERIPH_TB)/cb_out_tb.f,cb_out_tb,$(SEED),,$(call random_start,cb_out))
 
 TESTS += test-cb-csr-large test-cb-csr-small
 
 test-cb-csr-large:
 	@echo "test: cb_csr_tb (4 cores), seed $(SEED)"
-	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=4)
+	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=4,$(call random_start,cb_csr))
 
 test-cb-csr-small:
 	@echo "test: cb_csr_tb (1 core), seed $(SEED)"
-	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=1)
+	$(call sim_run,$(PERIPH_TB)/cb_csr_tb.f,cb_csr_tb,$(SEED),-G NumCores=1,$(call random_start,cb_csr))
 
 TESTS += test-cb-regs
 
@@ -33,11 +35,11 @@ TESTS += test-cb-llr-in-large test-cb-llr-in-small
 
 test-cb-llr-in-large:
 	@echo "test: cb_llr_in_tb (4 cores, 144 units), seed $(SEED)"
-	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=4 -G SlotUnits=144)
+	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=4 -G SlotUnits=144,$(LLR_IN_RANDOM))
 
 test-cb-llr-in-small:
 	@echo "test: cb_llr_in_tb (1 core, 64 units), seed $(SEED)"
-	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=1 -G SlotUnits=64)
+	$(call sim_run,$(PERIPH_TB)/cb_llr_in_tb.f,cb_llr_in_tb,$(SEED),-G NumCores=1 -G SlotUnits=64,$(LLR_IN_RANDOM))
 
 # Seeds whose random owed run evicts a claim that another owed claim on its tag
 # was placed behind, so CI reaches that case in both builds
@@ -52,11 +54,11 @@ TESTS += test-cb-sched-large test-cb-sched-small
 
 test-cb-sched-large:
 	@echo "test: cb_sched_tb (4 cores, 16 reorder entries), seed $(SEED)"
-	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=4 -G RobEntries=16)
+	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=4 -G RobEntries=16,$(SCHED_RANDOM))
 
 test-cb-sched-small:
 	@echo "test: cb_sched_tb (1 core, 4 reorder entries), seed $(SEED)"
-	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=1 -G RobEntries=4)
+	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=1 -G RobEntries=4,$(SCHED_RANDOM))
 
 # Seed range of both ingest builds, outside CI
 LLR_IN_SEED_FIRST ?= 1

@@ -2,6 +2,7 @@
 
 PLAN_TB := dv/tb/plan
 PLAN_VECTORS := $(BUILD_DIR)/plan/plan_vectors.txt
+PLAN_RANDOM = $(call random_start,cb_plan)
 
 TESTS += test-cb-plan
 
@@ -12,4 +13,4 @@ $(PLAN_VECTORS): $(PLAN_TB)/plan_ref.py dv/gen/cb_frames.py
 
 test-cb-plan: $(PLAN_VECTORS)
 	@echo "test: cb_plan_tb, seed $(SEED)"
-	$(call sim_run,$(PLAN_TB)/cb_plan_tb.f,cb_plan_tb,$(SEED),+vectors=$(abspath $(PLAN_VECTORS)))
+	$(call sim_run,$(PLAN_TB)/cb_plan_tb.f,cb_plan_tb,$(SEED),+vectors=$(abspath $(PLAN_VECTORS)),$(PLAN_RANDOM))
