@@ -16,7 +16,7 @@ rtl_list_sed = -e '/^[+]define[+]/b' -e 's/^(-F |[+]incdir[+])?[.][.]\/[.][.]\/[
   -e '/^(-F |[+]incdir[+])?\//!s/^(-F |[+]incdir[+])?([^ ].*)$$/\1$(subst /,\/,$(abspath $(dir $(1))))\/\2/'
 rtl_list = $(shell mkdir -p $(rtl_lists) && sed -E $(call rtl_list_sed,$(1)) $(1) > $(rtl_lists)/$(notdir $(1)) && echo $(rtl_lists)/$(notdir $(1)))
 $(eval tools_sim_run = $(value sim_run))
-sim_run = $(call tools_sim_run,$(call rtl_list,$(1)),$(2),$(3),$(4))
+sim_run = $(call tools_sim_run,$(call rtl_list,$(1)),$(2),$(3),$(4),$(5))
 endif
 
 BUILD_DIR ?= build
@@ -45,14 +45,26 @@ endif
 # Tests, appended to by each test.mk
 TESTS :=
 SEED ?= 1
+
+# Every test starts the registers and memories of its design from random contents drawn
+# from SEED. RANDOM_INIT=0 starts them unknown in the simulator and at zero in Verilator.
+RANDOM_INIT ?= 1
+
+# Modules to start from random contents: module names. Stop on a name that no RTL or
+# harness file declares, because the simulator would ignore it.
+random_start = $(if $(filter 1,$(RANDOM_INIT)),$(foreach module,$(1),$(if \
+  $(shell grep -rlE '^module $(module)\b' $(RTL_ROOT) dv --include='*.sv' | head -1),$(module),\
+  $(error no module $(module) to start from random contents))))
 TEST_MK := $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include $(TEST_MK)
 
-.PHONY: ci lint elab test rom synth tools-check versions format
+.PHONY: ci lint elab test rom synth tools-check versions format coverage formal
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS)) $(TESTS)
 
-ci: rom format lint elab test
+# The longest chains (coverage builds and runs, proofs) come first, so that make -j2
+# starts them early
+ci: rom format lint elab coverage formal test
 
 # Fail at once on a missing tool
 tools-check:

@@ -20,6 +20,9 @@ FORMAL_RUN_sort-paths8-pdr := sort cb_path_sort paths8_pdr
 FORMAL_OPEN := sort-paths8 sort-paths8-pdr
 
 FV_SIMS := test-fv-sort-2 test-fv-sort-4 test-fv-sort-8 test-fv-rob test-fv-rob-large test-fv-tbl
+FV_SORT_RANDOM = $(call random_start,cb_path_sort)
+FV_ROB_RANDOM = $(call random_start,cb_sched_rob)
+FV_TBL_RANDOM = $(call random_start,cb_tbl)
 TESTS += $(FV_SIMS)
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN)) $(FV_SIMS)
@@ -29,35 +32,44 @@ formal: formal-sim $(addprefix formal-,$(FORMAL_RUNS))
 
 formal-sim: $(FV_SIMS)
 
-# Run one proof and print its mode, depth, result and time
+# Run one proof and print its mode, depth, result and time. A proof that fails, ends
+# undecided or runs past FORMAL_TIMEOUT seconds fails the target.
+FORMAL_TIMEOUT ?= 1500
+
 $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN)): formal-%:
 	@echo "formal: $* started"
 	@mkdir -p $(FORMAL_BUILD)
 	@command -v $(SBY) >/dev/null || { echo "error: $(SBY) not found on PATH" >&2; exit 1; }
 	@cd $(FORMAL_DIR)/$(word 1,$(FORMAL_RUN_$*)) && \
-	  $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $(word 2,$(FORMAL_RUN_$*)).sby \
-	  $(word 3,$(FORMAL_RUN_$*)) > /dev/null \
-	  || { grep -E 'summary|DONE' $(abspath $(FORMAL_BUILD))/$*/logfile.txt >&2; \
+	  timeout --kill-after=30 $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* \
+	  $(word 2,$(FORMAL_RUN_$*)).sby $(word 3,$(FORMAL_RUN_$*)) > /dev/null \
+	  || { status=$$?; grep -E 'summary|DONE' $(abspath $(FORMAL_BUILD))/$*/logfile.txt >&2 || true; \
+	       if [ $$status = 124 ] || [ $$status = 137 ]; then \
+	         echo "formal: $* TIMEOUT after $(FORMAL_TIMEOUT) s" >&2; fi; \
 	       echo "formal: $* FAILED, log in $(FORMAL_BUILD)/$*" >&2; exit 1; }
 	@grep -E 'summary: +(successful|reached)' $(FORMAL_BUILD)/$*/logfile.txt | sed -E 's/^SBY [^]]*\] summary: */  /'
-	@echo "formal: $* $$(cat $(FORMAL_BUILD)/$*/status | cut -d' ' -f1)," \
-	  "$$(sed -n 's/^mode //p' $(FORMAL_BUILD)/$*/config.sby)" \
-	  "depth $$(sed -n 's/^depth //p' $(FORMAL_BUILD)/$*/config.sby)," \
-	  "$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$*/logfile.txt) s"
+	@result=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$*/status 2>/dev/null || true); \
+	mode=$$(sed -n 's/^mode //p' $(FORMAL_BUILD)/$*/config.sby); \
+	depth=$$(sed -n 's/^depth //p' $(FORMAL_BUILD)/$*/config.sby); \
+	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$*/logfile.txt); \
+	if [ "$$result" != PASS ] || [ -z "$$mode" ] || [ -z "$$depth" ]; then \
+	  echo "formal: $* FAILED, status '$$result', mode '$$mode', depth '$$depth'" >&2; exit 1; \
+	fi; \
+	echo "formal: $* $$result, $$mode, depth $$depth, $$seconds s"
 
 # Same properties under random stimulus
 test-fv-sort-2 test-fv-sort-4 test-fv-sort-8: test-fv-sort-%:
 	@echo "test: cb_path_sort_fv_tb ($* paths), seed $(SEED)"
-	$(call sim_run,$(FORMAL_DIR)/sort/cb_path_sort_fv_tb.f,cb_path_sort_fv_tb,$(SEED),-G NumPaths=$*)
+	$(call sim_run,$(FORMAL_DIR)/sort/cb_path_sort_fv_tb.f,cb_path_sort_fv_tb,$(SEED),-G NumPaths=$*,$(FV_SORT_RANDOM))
 
 test-fv-rob:
 	@echo "test: cb_sched_rob_fv_tb (2 cores, 4 entries), seed $(SEED)"
-	$(call sim_run,$(FORMAL_DIR)/rob/cb_sched_rob_fv_tb.f,cb_sched_rob_fv_tb,$(SEED),-G NumCores=2 -G RobEntries=4)
+	$(call sim_run,$(FORMAL_DIR)/rob/cb_sched_rob_fv_tb.f,cb_sched_rob_fv_tb,$(SEED),-G NumCores=2 -G RobEntries=4,$(FV_ROB_RANDOM))
 
 test-fv-rob-large:
 	@echo "test: cb_sched_rob_fv_tb (4 cores, 16 entries), seed $(SEED)"
-	$(call sim_run,$(FORMAL_DIR)/rob/cb_sched_rob_fv_tb.f,cb_sched_rob_fv_tb,$(SEED),-G NumCores=4 -G RobEntries=16)
+	$(call sim_run,$(FORMAL_DIR)/rob/cb_sched_rob_fv_tb.f,cb_sched_rob_fv_tb,$(SEED),-G NumCores=4 -G RobEntries=16,$(FV_ROB_RANDOM))
 
 test-fv-tbl:
 	@echo "test: cb_tbl_fv_tb (2 cores, 3 snapshots in flight), seed $(SEED)"
-	$(call sim_run,$(FORMAL_DIR)/tbl/cb_tbl_fv_tb.f,cb_tbl_fv_tb,$(SEED),-G NumCores=2 -G MaxInFlight=3)
+	$(call sim_run,$(FORMAL_DIR)/tbl/cb_tbl_fv_tb.f,cb_tbl_fv_tb,$(SEED),-G NumCores=2 -G MaxInFlight=3,$(FV_TBL_RANDOM))
