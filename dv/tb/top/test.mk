@@ -25,10 +25,11 @@ TOP_TESTS_LONG := throughput16,random
 TOP_TESTS_ABORT := regs_abort,abort_queued,abort_active,abort_backpressure,owed,tag_reuse,refusal_order,drain,drain_abort,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall
 TOP_TESTS_LARGE_ABORT := abort_sweep,deadline_reuse,abort_active,abort_queued,drain,drain_abort,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall,deadline_drain
 
-TESTS += top-test top-large-test
+# CI runs the sets once each under Verilator with coverage (top-cov-*, below)
+TESTS += top-cov-a top-cov-b top-cov-large
 
 .PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames top-code-frames
-.PHONY: top-large-test top-large-throughput top-verilator coverage
+.PHONY: top-large-test top-large-throughput top-verilator coverage top-cov-a top-cov-b top-cov-large
 .PHONY: top-abort-test top-large-abort-test
 
 # Table images come from the table generator, written once into the build folder
@@ -94,10 +95,10 @@ top-long: top-images
 	@echo "test: top-level long set, seed $(SEED)"
 	$(call top_sim,small) $(TOP_TB_ARGS) +tests=$(TOP_TESTS_LONG) +random_jobs=40 +watchdog=6000000
 
-# Verilator build of the testbench, for coverage. Tasks stay separate functions
-# (-fno-inline-funcs), because inlining every register access into the test runner
-# made one coroutine of several hundred thousand lines that the compiler could not
-# finish. The tasks then touch module variables, which Verilator reports as IMPURE.
+# Verilator build of the testbench. Tasks stay separate functions (-fno-inline-funcs),
+# because inlining every register access into the test runner made one coroutine of
+# several hundred thousand lines that the compiler could not finish. The tasks then touch
+# module variables, which Verilator reports as IMPURE.
 TOP_VERILATOR_JOBS ?= 2
 TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -fno-inline-funcs --x-assign fast \
@@ -105,13 +106,20 @@ TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps \
 TOP_VERILATOR_CFLAGS := -std=c++17 -O1
 TOP_COVERAGE_FLAGS := --coverage-line --coverage-user
 
+# Random start state of every register and memory, testbench included, drawn from SEED
+TOP_RANDOM_FLAGS := $(if $(filter 1,$(RANDOM_INIT)),--x-initial unique)
+TOP_RANDOM_ARGS = $(if $(filter 1,$(RANDOM_INIT)),+verilator+rand+reset+2) +verilator+seed+$(SEED)
+
+# Take compile jobs from the calling make's job slots when it has them
+top_compile_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(TOP_VERILATOR_JOBS))
+
 # Verilate and compile: folder, build, extra flags
 define top_verilate
 	@mkdir -p $(1)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(3) --top-module cb_top_tb $(addprefix -G,$(PARAMS_$(2))) \
 	  -F $(TOP_TB)/cb_top_tb.f $(abspath $(TOP_TB_DPI)) -CFLAGS '$(TOP_VERILATOR_CFLAGS)' \
 	  -Mdir $(1) -o Vcb_top_tb > $(1)/verilate.log
-	$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk -j $(TOP_VERILATOR_JOBS) Vcb_top_tb \
+	+$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk $(top_compile_jobs) Vcb_top_tb \
 	  > $(1)/compile.log
 endef
 
@@ -119,41 +127,77 @@ TOP_VERILATOR_DIR := $(TOP_TB_BUILD)/verilator-$(TOP_BUILD)
 
 top-verilator: top-images
 	@echo "test: top-level build under Verilator ($(TOP_BUILD) build)"
-	$(call top_verilate,$(TOP_VERILATOR_DIR),$(TOP_BUILD),)
-	$(TOP_VERILATOR_DIR)/Vcb_top_tb +verilator+seed+$(SEED) +verilator+error+limit+1000 \
+	$(call top_verilate,$(TOP_VERILATOR_DIR),$(TOP_BUILD),$(TOP_RANDOM_FLAGS))
+	$(TOP_VERILATOR_DIR)/Vcb_top_tb $(TOP_RANDOM_ARGS) +verilator+error+limit+1000 \
 	  $(TOP_TB_ARGS) +tests=$${TOP_VERILATOR_TESTS:-smoke} +random_jobs=6
 
-# Coverage: every CI test of both builds, one run each, merged and annotated
-VERILATOR_COVERAGE ?= verilator_coverage
+# Coverage builds of both builds, made again when a source or a flag changes
 TOP_COVERAGE_DIR := $(TOP_TB_BUILD)/coverage
-top_comma := ,
-TOP_COVERAGE_SMALL := $(subst $(top_comma), ,$(TOP_TESTS_A) $(TOP_TESTS_B))
-TOP_COVERAGE_LARGE := $(subst $(top_comma), ,$(TOP_TESTS_LARGE))
+TOP_COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/include/*.svh rtl/*.f) \
+  $(wildcard $(TOP_TB)/*.sv $(TOP_TB)/*.svh $(TOP_TB)/*.f) $(TOP_TB_DPI) $(CBM_HEADERS)
 
-coverage: top-images
-	@echo "coverage: building the small and large testbenches with coverage"
-	$(call top_verilate,$(TOP_COVERAGE_DIR)/small,small,$(TOP_COVERAGE_FLAGS))
-	$(call top_verilate,$(TOP_COVERAGE_DIR)/large,large,$(TOP_COVERAGE_FLAGS))
-	@rm -f $(TOP_COVERAGE_DIR)/*.dat
-	@status=0; \
-	for build in small large; do \
-	  tests="$(TOP_COVERAGE_SMALL)"; \
-	  if [ $$build = large ]; then tests="$(TOP_COVERAGE_LARGE)"; fi; \
-	  for test in $$tests; do \
-	    echo "coverage: $$build $$test"; \
-	    $(TOP_COVERAGE_DIR)/$$build/Vcb_top_tb +verilator+seed+$(SEED) +verilator+error+limit+1000 \
-	      $(TOP_TB_ARGS) +tests=$$test +random_jobs=6 \
-	      +verilator+coverage+file+$(TOP_COVERAGE_DIR)/$$build-$$test.dat \
-	      > $(TOP_COVERAGE_DIR)/$$build-$$test.log 2>&1 \
-	      || { echo "coverage: $$build $$test FAIL"; status=1; }; \
-	    grep -hE '^top: [a-z0-9_]+ (PASS|FAIL)' $(TOP_COVERAGE_DIR)/$$build-$$test.log || true; \
-	  done; \
+.PHONY: top-coverage-flags
+$(TOP_COVERAGE_DIR)/%/flags: top-coverage-flags
+	@mkdir -p $(@D)
+	@echo '$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$*)' | cmp -s - $@ \
+	  || echo '$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$*)' > $@
+
+$(TOP_COVERAGE_DIR)/%/Vcb_top_tb: $(TOP_COVERAGE_SOURCES) $(TOP_COVERAGE_DIR)/%/flags
+	@echo "coverage: building the $* testbench with coverage"
+	$(call top_verilate,$(TOP_COVERAGE_DIR)/$*,$*,$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS))
+
+# Run one CI set with coverage and fail on a failed test, an error or a missing result:
+# run name, build, tests, extra plusargs. Only a run that passes keeps its data file.
+top_comma := ,
+
+define top_cov_run
+	@echo "test: top-level set $(1) ($(2) build) under Verilator with coverage, seed $(SEED)"
+	@rm -f $(TOP_COVERAGE_DIR)/$(1).dat $(TOP_COVERAGE_DIR)/$(1).run.dat
+	@{ status=0; \
+	  $(TOP_COVERAGE_DIR)/$(2)/Vcb_top_tb $(TOP_RANDOM_ARGS) +verilator+error+limit+1000 \
+	    $(TOP_TB_ARGS) +tests=$(3) $(4) +verilator+coverage+file+$(TOP_COVERAGE_DIR)/$(1).run.dat \
+	    2>&1 || status=$$?; echo "exit status $$status"; } \
+	  | tee $(TOP_COVERAGE_DIR)/$(1).log | grep --line-buffered -E '^top: [a-z0-9_]+ (PASS|FAIL)' || true
+	@status=$$(sed -n 's/^exit status //p' $(TOP_COVERAGE_DIR)/$(1).log); \
+	missing=""; \
+	for test in $(subst $(top_comma), ,$(3)); do \
+	  grep -qx "top: $$test PASS" $(TOP_COVERAGE_DIR)/$(1).log || missing="$$missing $$test"; \
 	done; \
-	$(VERILATOR_COVERAGE) --write $(TOP_COVERAGE_DIR)/merged.dat $(TOP_COVERAGE_DIR)/*-*.dat; \
-	rm -rf $(TOP_COVERAGE_DIR)/annotated; \
+	errors=$$(grep -cE '%Error|%Fatal|^(ERROR|FATAL)' $(TOP_COVERAGE_DIR)/$(1).log || true); \
+	if [ "$$status" != 0 ] || [ -n "$$missing" ] || [ $$errors != 0 ] \
+	   || [ ! -s $(TOP_COVERAGE_DIR)/$(1).run.dat ]; then \
+	  echo "top: set $(1) FAIL, exit status $$status, $$errors error lines, not passed:$${missing:- none}"; \
+	  grep -m 20 -E '%Error|%Fatal|^(ERROR|FATAL)' $(TOP_COVERAGE_DIR)/$(1).log || true; \
+	  echo "top: log in $(TOP_COVERAGE_DIR)/$(1).log"; \
+	  exit 1; \
+	fi; \
+	mv $(TOP_COVERAGE_DIR)/$(1).run.dat $(TOP_COVERAGE_DIR)/$(1).dat; \
+	echo "top: set $(1) passed, $(words $(subst $(top_comma), ,$(3))) tests"
+endef
+
+top-cov-a: $(TOP_COVERAGE_DIR)/small/Vcb_top_tb top-images
+	$(call top_cov_run,a,small,$(TOP_TESTS_A),)
+
+top-cov-b: $(TOP_COVERAGE_DIR)/small/Vcb_top_tb top-images
+	$(call top_cov_run,b,small,$(TOP_TESTS_B),+random_jobs=6)
+
+top-cov-large: $(TOP_COVERAGE_DIR)/large/Vcb_top_tb top-images
+	$(call top_cov_run,large,large,$(TOP_TESTS_LARGE),+random_jobs=6)
+
+# Merge the three sets and report lines and branches by unit, the exclusions and the cover
+# points of the test plan
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_DIR := dv/coverage
+COVERAGE_RUNS := a b large
+
+coverage: $(addprefix top-cov-,$(COVERAGE_RUNS))
+	@echo "coverage: merging $(COVERAGE_RUNS)"
+	$(VERILATOR_COVERAGE) --write $(TOP_COVERAGE_DIR)/merged.dat \
+	  $(addprefix $(TOP_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_RUNS)))
+	$(VERILATOR_COVERAGE) --write-info $(TOP_COVERAGE_DIR)/merged.info $(TOP_COVERAGE_DIR)/merged.dat
+	@rm -rf $(TOP_COVERAGE_DIR)/annotated
 	$(VERILATOR_COVERAGE) --annotate $(TOP_COVERAGE_DIR)/annotated --annotate-min 1 \
-	  $(TOP_COVERAGE_DIR)/merged.dat > $(TOP_COVERAGE_DIR)/annotate.log; \
-	$(VERILATOR_COVERAGE) --write-info $(TOP_COVERAGE_DIR)/merged.info $(TOP_COVERAGE_DIR)/merged.dat; \
-	$(PYTHON) $(TOP_TB)/coverage_report.py $(TOP_COVERAGE_DIR)/merged.info \
-	  $(TOP_COVERAGE_DIR)/merged.dat | tee $(TOP_COVERAGE_DIR)/report.txt; \
-	exit $$status
+	  $(TOP_COVERAGE_DIR)/merged.dat > $(TOP_COVERAGE_DIR)/annotate.log
+	$(PYTHON) $(COVERAGE_DIR)/coverage_report.py --info $(TOP_COVERAGE_DIR)/merged.info \
+	  --data $(TOP_COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_DIR)/exclusions.tsv \
+	  --plan doc/verification.rst | tee $(TOP_COVERAGE_DIR)/report.txt
