@@ -62,9 +62,10 @@ include $(TEST_MK)
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS)) $(TESTS)
 
-# The longest chains (coverage builds and runs, proofs) come first, so that make -j2
-# starts them early
-ci: rom format lint elab coverage formal test
+# Under -j, make starts jobs in the order in which it meets them and comes back to a
+# waiting target only later, so the longest chains (the coverage builds and the proofs) are
+# listed first
+ci: coverage formal rom format lint elab test
 
 # Fail at once on a missing tool
 tools-check:

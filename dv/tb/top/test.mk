@@ -136,11 +136,12 @@ TOP_COVERAGE_DIR := $(TOP_TB_BUILD)/coverage
 TOP_COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/include/*.svh rtl/*.f) \
   $(wildcard $(TOP_TB)/*.sv $(TOP_TB)/*.svh $(TOP_TB)/*.f) $(TOP_TB_DPI) $(CBM_HEADERS)
 
-.PHONY: top-coverage-flags
-$(TOP_COVERAGE_DIR)/%/flags: top-coverage-flags
-	@mkdir -p $(@D)
-	@echo '$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$*)' | cmp -s - $@ \
-	  || echo '$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$*)' > $@
+# Write each build's flags when they change, while the makefiles are read. A rule of its
+# own would be a job that make -j runs ahead of the build and then passes over.
+top_coverage_flags = $(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$(1))
+$(foreach build,small large,$(shell mkdir -p $(TOP_COVERAGE_DIR)/$(build) && \
+  echo '$(call top_coverage_flags,$(build))' | cmp -s - $(TOP_COVERAGE_DIR)/$(build)/flags \
+  || echo '$(call top_coverage_flags,$(build))' > $(TOP_COVERAGE_DIR)/$(build)/flags))
 
 $(TOP_COVERAGE_DIR)/%/Vcb_top_tb: $(TOP_COVERAGE_SOURCES) $(TOP_COVERAGE_DIR)/%/flags
 	@echo "coverage: building the $* testbench with coverage"
