@@ -124,17 +124,13 @@ module cb_top_tb #(
 
   // Clock and resets
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  logic peer_rst_n = 1'b1;
+  logic rst_n = 1'b0;
+  logic peer_rst_n = 1'b0;
   longint unsigned cycle = 0;
   int epoch = 0;
   int unsigned since_release = 0;
 
   always #(ClockPeriodNs / 2.0) clk = ~clk;
-
-  // Drop the resets before the first clock edge but after time zero, so that registers
-  // started from random contents see the falling edge of their asynchronous reset
-  initial #(ClockPeriodNs / 4.0) {rst_n, peer_rst_n} = 2'b00;
 
   always @(posedge clk) cycle <= cycle + 1;
 
