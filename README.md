@@ -88,7 +88,7 @@ The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6 and SciPy 1.17.1) and runs `make ci` on up to four jobs: the ROM package check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), and every self-checking test (`make test`), which includes the unit, core and top-level testbenches of both builds and the mutants. On a clean clone with an empty home folder and two cores, `.ci/run` took 13 minutes 59 seconds (38 test targets). Single tests are make targets listed in `doc/verification.rst`. The long runs (`core-long`, `core-agree`, `core-noise`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `test-cb-llr-in-seeds`, `coverage`, `formal`, `mutants-prove`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6 and SciPy 1.17.1) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses and the mutants in the simulator. The top-level CI sets of both builds run once, under Verilator with line and branch coverage, and those runs are the top-level tests. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Every simulation starts its design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off). On a clean clone with an empty home folder and two cores (`taskset -c 0,1`), `.ci/run` ran for 40 minutes 8 seconds on a shared machine and failed at the first top-level set, whose first test fails from random initial state at the first clock edge in reset (a known issue described in `doc/verification.rst`), before lint, synthesis lint, the other two top-level sets and the coverage report had run. Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `test-cb-llr-in-seeds`, `mutants-prove`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
 
 py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing per 38.212. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
 
