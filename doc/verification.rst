@@ -134,7 +134,7 @@ After the records of every test, the testbench polls ``STATUS`` until no core is
 
 Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, and gives neither delay after the write's acceptance. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
 
-The tests run in the following sets.
+The tests run in the following sets. CI runs the two small-build sets and the large-build set under Verilator with coverage (``top-cov-a``, ``top-cov-b`` and ``top-cov-large``, see Verilator build and coverage), and ``top-test`` and ``top-large-test`` run the same sets in the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -143,14 +143,14 @@ The tests run in the following sets.
      - build
      - tests
      - in ``make ci``
-   * - ``top-test``
+   * - ``top-test``, ``top-cov-a``, ``top-cov-b``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 23 and 17 tests (``top-test-a`` and ``top-test-b``) that ``make -j2`` overlaps
-     - yes
-   * - ``top-large-test``
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 23 and 17 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
+     - under Verilator
+   * - ``top-large-test``, ``top-cov-large``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``
-     - yes
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain`` (``TOP_TESTS_LARGE``)
+     - under Verilator
    * - ``top-abort-test``
      - small
      - ``regs_abort``, ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, one simulator run each
@@ -175,11 +175,199 @@ The tests run in the following sets.
 Verilator build and coverage
 ----------------------------
 
-The simulator counts no line coverage, so the top-level testbench is also built with Verilator. ``make top-verilator`` builds ``TOP_BUILD`` and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others). Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. One build takes about three minutes with two compile jobs (``TOP_VERILATOR_JOBS``). Both targets pass ``+verilator+error+limit+1000``, because Verilator otherwise stops at the first ``$error``.
+The simulator counts no line coverage, so the top-level testbench is also built with Verilator, and CI runs the top-level sets there. Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. The C++ is compiled at ``-O1``. Under ``make -j`` the compile takes its jobs from the calling make, and otherwise ``TOP_VERILATOR_JOBS`` (2) sets them. ``make top-verilator`` builds ``TOP_BUILD`` without coverage and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others).
 
-``make coverage`` builds the small and the large testbench with line and user coverage, runs each CI test of each build in a run of its own, and merges the data. It writes the annotated sources, an lcov file and ``report.txt`` into ``build/toptb/coverage`` and prints the line and branch coverage of each unit. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted, and there are no other exclusions. A test that fails in a coverage run fails the target after the report. The target took 39 minutes on a shared 8-core machine, with 40 small-build and 20 large-build runs, and is not part of ``make ci``.
+``make coverage`` builds the small and the large testbench with ``--coverage-line --coverage-user`` and runs the three CI sets, one run each.
 
-Most uncovered lines are in constant functions that build ROM tables at elaboration (``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``), in unreachable ``default`` arms of state machines, or in the failure arms of internal consistency checks.
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - build
+     - tests
+   * - ``top-cov-a``
+     - small
+     - ``TOP_TESTS_A``
+   * - ``top-cov-b``
+     - small
+     - ``TOP_TESTS_B``, 6 random jobs
+   * - ``top-cov-large``
+     - large
+     - ``TOP_TESTS_LARGE``, 6 random jobs
+
+These runs are the top-level tests of ``make ci``. Each passes ``+verilator+error+limit+1000``, because Verilator otherwise stops at the first ``$error``. A run fails unless it exits with status 0, prints a PASS line for every test of its set, prints no ``%Error`` or ``%Fatal`` line (every failed assertion prints one) and writes its data file. Its log is ``build/toptb/coverage/<run>.log``. A build is made again only when an RTL or testbench source or one of its flags changes.
+
+The target then merges the three data files and runs ``dv/coverage/coverage_report.py``, which prints and writes ``build/toptb/coverage/report.txt`` in three sections: lines and branches by unit and in total, the exclusions, and the cover points. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted. The target fails when a run fails, when the line or the branch total is below 90 %, or when a section cannot be made (no data, an exclusion that matches no counted line, a listed cover point that is not in the data). The annotated sources are written to ``build/toptb/coverage/annotated``.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with its file and the reason. A row excludes the lines from ``function`` to ``endfunction``. The nine rows are constant functions that build ROM tables at elaboration (in ``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``, ``cb_path_crc`` and ``cb_tbl``) or are called only by such functions. They run before time zero, so no test can reach their lines.
+
+``make coverage`` gives no figures on this branch, because each top-level run fails its first test from random contents (Random initial state). The figures below come from the same three runs on the builds of the measured CI run (commit 5895a82, seed 1) started from zero contents, that is, the binaries of ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` run without ``+verilator+rand+reset+2``, then merged and reported by ``coverage_report.py`` as the target does. Every test of the three runs passed. Both totals are above 90 %, and the lowest unit is ``cb_pe`` at 96.2 % of lines and 93.0 % of branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - branches hit
+   * - ``cb_core``
+     - 160/162 (98.8 %)
+     - 75/76 (98.7 %)
+   * - ``cb_csr``
+     - 210/210 (100.0 %)
+     - 92/92 (100.0 %)
+   * - ``cb_llr_in``
+     - 255/259 (98.5 %)
+     - 95/97 (97.9 %)
+   * - ``cb_out``
+     - 131/133 (98.5 %)
+     - 50/51 (98.0 %)
+   * - ``cb_path``
+     - 945/958 (98.6 %)
+     - 286/299 (95.7 %)
+   * - ``cb_pe``
+     - 177/184 (96.2 %)
+     - 53/57 (93.0 %)
+   * - ``cb_plan``
+     - 287/288 (99.7 %)
+     - 97/98 (99.0 %)
+   * - ``cb_quant``
+     - 201/202 (99.5 %)
+     - 91/92 (98.9 %)
+   * - ``cb_rrec``
+     - 174/174 (100.0 %)
+     - 69/69 (100.0 %)
+   * - ``cb_sched``
+     - 501/506 (99.0 %)
+     - 166/167 (99.4 %)
+   * - ``cb_tbl``
+     - 182/184 (98.9 %)
+     - 70/71 (98.6 %)
+   * - shared wrappers (``rtl/common``)
+     - 24/24 (100.0 %)
+     - 13/13 (100.0 %)
+   * - all units
+     - 3,247/3,284 (98.9 %)
+     - 1,157/1,182 (97.9 %)
+
+Cover points
+------------
+
+The cover points of the test plan are the cover properties of the RTL in the table below. ``make coverage`` reads this table and reports each point as hit when its property held in some cycle of some instance in either build, and as missed otherwise. A missed point is reported and does not fail the target. A cover property that is not in the table is reported as unlisted. ``cb_fifo`` is not instantiated in ``cb_top``, so its two cover properties (``FillToFull``, ``PushPopTogether``) are not in the table, and its own testbench counts the cycles in which the FIFO is full. The cover runs of the proofs (Formal proofs) reach their own cover points, and there an unreached point fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cover point
+     - condition
+     - seed 1
+   * - ``cb_out``
+     - ``PageSplit``
+     - a burst shortened to end at a 4 KB boundary
+     - hit
+   * - ``cb_out``
+     - ``RingEndSplit``
+     - a burst shortened to end at the ring end
+     - hit
+   * - ``cb_out``
+     - ``SpaceLimited``
+     - a burst shortened to the free ring space
+     - hit
+   * - ``cb_llr_in``
+     - ``OwedFillDropped``
+     - a fill on an owed tag dropped at its start
+     - hit
+   * - ``cb_llr_in``
+     - ``ClaimDropsSlot``
+     - a dropped claim frees the slot that holds its fill
+     - hit
+   * - ``cb_llr_in``
+     - ``ClaimDropsFill``
+     - a dropped claim discards the fill streaming in
+     - hit
+   * - ``cb_llr_in``
+     - ``OwedEviction``
+     - a new owed claim with the owed-fill list full
+     - hit
+   * - ``cb_llr_in``
+     - ``OrphanAtBind``
+     - an unbound fill dropped as orphan at a bind
+     - hit
+   * - ``cb_llr_in``
+     - ``OrphanWhileWaiting``
+     - an unbound fill dropped while the head job waits for another tag
+     - hit
+   * - ``cb_llr_in``
+     - ``Overflow``
+     - a fill longer than its slot
+     - hit
+   * - ``cb_sched``
+     - ``InvalidPair``
+     - an invalid pair leaves the pair register
+     - hit
+   * - ``cb_sched``
+     - ``DispatchStallOnRob``
+     - a pair waits for a free reorder entry
+     - hit
+   * - ``cb_sched``
+     - ``TwoSlotsBound``
+     - both LLR slots bound
+     - hit
+   * - ``cb_sched``
+     - ``SkippedPair``
+     - a pair of an expired job leaves as skipped
+     - hit
+   * - ``cb_sched``
+     - ``ExpiryAtDispatch``
+     - a job expires in the cycle of a dispatch
+     - hit
+   * - ``cb_sched``
+     - ``UnboundSkip``
+     - an expired head job skipped before it binds a fill
+     - hit
+   * - ``cb_sched_live``
+     - ``Full``
+     - every live job tag in use
+     - missed
+
+In the zero-start runs of Verilator build and coverage, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test keeps every live job tag in use at once.
+
+Random initial state
+--------------------
+
+Every simulation in ``make ci`` starts the registers and memories of its design from random contents drawn from ``SEED``, so that a register that is read before it is reset or written gives a wrong result instead of an unknown that the checks may let pass. ``RANDOM_INIT=0`` turns this off.
+
+In the simulator, each test target names the modules that it drives (``random_start`` in the Makefile, for example ``cb_sched`` or ``cb_rrec cb_quant``), and every instance of them, with everything below, runs in two states from random values, RAM macro models included. The testbench stays in four states. A name that no source declares stops make, because the simulator would ignore it. The netlist runs (``netlist-sim``) name no module, so a netlist still starts from X. Under Verilator the whole model starts from random values, the testbench included (``--x-initial unique``, with ``+verilator+rand+reset+2`` and ``+verilator+seed+SEED`` at run time).
+
+A reset that is low from time zero has no falling edge, so a register that starts from random contents keeps them up to the first clock edge in reset, where the hardware would have cleared it as soon as reset was low. The testbenches of ``cb_out`` and ``cb_sched`` check their outputs at that first edge and failed on it. They now start with reset high and drop it 0.5 ns later, before the first clock edge. No check was changed, and the reset tests still make their access in the first cycle after reset.
+
+The same failure remains in the top-level testbench, where it cannot be removed from the testbench side. The units of ``cb_top`` take their reset from the synchronizer ``u_reset_sync``, whose output register ``sync_q`` starts from random contents too. Where it starts at 0, the units see no falling edge of their reset, even when the testbench drops its own reset after time zero, and keep random contents up to the first clock edge (shown on a small model of the synchronizer and a register behind it, at three seeds of six). Verilator's ``--x-initial-edge`` gives those resets their edge, but it also gives every clock a rising edge at time zero, at which the testbench checks the random outputs, so it is left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - unit
+     - failure at the first clock edge in reset
+     - status
+   * - ``test-cb-out``
+     - 1 to 4
+     - ``cb_out``
+     - ``event output high in reset`` (``evt_job_done_o`` or ``evt_write_err_o``)
+     - passes with the reset dropped after time zero
+   * - ``test-cb-sched-small``, ``test-cb-sched-large``
+     - 1 to 4
+     - ``cb_sched``
+     - ``job queue not empty in reset``, ``busy or pending in reset``, and in the large build ``pair or record offered in reset``
+     - passes with the reset dropped after time zero
+   * - ``top-cov-a`` (``regs``), ``top-cov-b`` (``pbch``), ``top-cov-large`` (``smoke``)
+     - 1
+     - ``cb_top``
+     - ``a ready is high during reset or its synchronizer cycles``, ``a valid is high during reset or its synchronizer cycles``, and in the large build the assertion ``AddrInRange`` of the table store RAM (``u_tbl.u_store``)
+     - fails, known issue
+
+Each top-level run fails only its first test, and every later test of the run passes, because the testbench resets the block again at the start of each test. None of these failures points at a register without a reset. With the reset dropped after time zero, every unit and harness simulation of ``make ci`` and ``core-test``, ``core-kill``, ``core-slice`` and ``core-saved`` passed from random contents at seeds 1, 2, 3 and 4 (``make test-cb-out SEED=N`` and so on, one target at a time). ``core-slice-icg``, ``core-agree-smoke`` and ``core-noise-smoke`` passed at seed 1, the only seed run.
 
 Formal proofs
 -------------
@@ -229,7 +417,9 @@ The harnesses also carry invariants on the unit's internal state (``fv_inv_*``),
 
 Yosys takes only immediate assertions and single-expression ``assert property``, so each rule is written twice in the harness: as a proof property (``fv_*``) and as a concurrent SVA property with implications, delays and ``$past`` (``sva_*``). The harness simulations ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large`` and ``test-fv-tbl`` run both sets in the simulator under random stimulus with one reset in mid-traffic, and each fails when too few events reached its checks. They are part of ``make test``.
 
-``make formal`` runs every harness simulation and every proof, and prints the result, mode, depth and run time of each. It fails on a proof that fails or ends undecided, and it is not part of ``make ci``. ``make -j4 formal`` runs the proofs side by side, and ``make formal-tbl-prove`` runs one proof alone. Logs and counterexample traces are kept in ``build/formal/<name>``.
+Every proof property (``fv_*``, with the invariants ``fv_inv_*``) is a clocked ``assert property`` outside the ``ifdef FORMAL`` blocks of its harness, so the simulator also runs each one as a concurrent assertion in the harness simulations, next to the ``sva_*`` twins. Only the reset assumption (``fv_reset_start``) and the cover statements are left to the proofs. Every proof property has a twin except ``fv_last`` of the reorder buffer and the ``fv_inv_*`` invariants.
+
+``make formal`` runs every harness simulation and every proof, and is part of ``make ci``. It prints the result, mode, depth and run time of each proof. The depth is the induction depth of a proof and the bound of a cover run. A proof that fails, ends undecided or runs longer than ``FORMAL_TIMEOUT`` (1,500 s), after which it is stopped, fails the target. In the measured CI run (Make targets) every proof passed, ``sort-paths2`` in 3 s, ``sort-paths4`` in 105 s, ``rob-prove`` in 306 s and ``tbl-prove`` in 372 s, and the cover runs in 2 s, 7 s and 31 s. ``make formal-tbl-prove`` runs one proof alone. Logs and counterexample traces are kept in ``build/formal/<name>``.
 
 Model sweeps
 ------------
@@ -294,7 +484,9 @@ Three of the new rows first failed in ways that were not a kill. The LLR ingest 
 Make targets
 ------------
 
-``make ci`` runs ``rom``, ``format``, ``lint``, ``elab`` and ``test``. The ``.ci/run`` script installs py3gpp 0.6.0 and NumPy, prints the tool versions and runs ``make ci``.
+``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``, in that order of start, so that the longest chains (the two Verilator builds and the proofs) start first under ``make -j``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
+
+On a clean clone of this branch (commit 5895a82) with an empty home folder, ``taskset -c 0,1 .ci/run`` (two jobs) ran for 40 minutes 8 seconds and failed at ``top-cov-a``, on the known issue under Random initial state. The 8-core machine was shared, with a load average of 19 to 42 during the run. The small coverage build was done after 18 minutes and the large one, which Verilator writes as 253 C++ files, after 31 minutes, with the proofs running beside them. After the failure make started no more jobs, so ``rom``, ``format``, ``lint``, ``elab``, ``top-cov-b``, ``top-cov-large``, the coverage report, ``model-test``, ``float-check``, ``model-agree``, ``test-cb-plan``, ``core-slice-icg`` and ``sweep-smoke`` did not run in it, and a full run takes longer. The half-hour aim is therefore not shown. No run on four jobs was measured.
 
 .. list-table::
    :header-rows: 1
@@ -350,8 +542,14 @@ Make targets
    * - ``core-noise-smoke``
      - the core testbench on 18 noiseless and 60 noise-only candidates at level 8, A = 140, L = 8, with the committed ib4 sets, reporting the noise-only cycle share
      - yes
-   * - ``top-test``, ``top-large-test``
-     - the top-level CI sets of both builds
+   * - ``top-cov-a``, ``top-cov-b``, ``top-cov-large``
+     - the top-level CI sets of both builds under Verilator with coverage
+     - yes
+   * - ``coverage``
+     - the three runs above, then the line, branch and cover point report
+     - yes
+   * - ``formal``
+     - the proofs and their harness simulations
      - yes
    * - ``test-cb-regs``
      - compiles the register header with every warning as an error, checks the image layout (no overlap, tail block ending at bit 864, CRC word clear), field access and code classes against the interface specification and the decoder algorithm document, and reads every field of the committed images through the header, comparing each with the table generator's image reader
@@ -371,14 +569,11 @@ Make targets
    * - ``core-noise``
      - the same at levels 4 and 8 with 300 noise-only candidates each (``CORE_NOISE_PAIRS``), one simulation a code. A share above 40 % is reported, and only a mismatch or a failed run fails.
      - no
-   * - ``top-smoke``, ``top-long``, ``top-large-throughput``
-     - the top-level sets above
+   * - ``top-test``, ``top-large-test``, ``top-smoke``, ``top-long``, ``top-large-throughput``
+     - the top-level sets above in the simulator
      - no
-   * - ``core-verilator``, ``top-verilator``, ``coverage``
-     - the core and top-level testbenches built with Verilator, and line and branch coverage
-     - no
-   * - ``formal``
-     - the proofs and their harness simulations
+   * - ``core-verilator``, ``top-verilator``
+     - the core and top-level testbenches built with Verilator, without coverage
      - no
    * - ``sweep-accuracy``, ``sweep-noise``, ``sweep-falsealarm``, ``sweep-calibrate``
      - the model sweeps
@@ -406,7 +601,7 @@ Every simulation target except ``core-long`` takes ``SEED`` (default 1), and the
 
 The top-level targets select their tests with the ``+tests=`` plusarg. To run single tests, print the command with ``make -n top-smoke SEED=5`` and run it with ``+tests=NAME,NAME``. ``+random_jobs=N`` and ``+watchdog=CYCLES`` set the size of the random test and the cycle limit of each test. ``TOP_BUILD=large`` switches ``top-smoke`` and ``top-verilator`` to the large build.
 
-To start the registers of a unit from random values, set ``SIM_RANDOM_INIT`` as the tool notes in ``tools/`` describe. No target does so by default.
+Every simulation target starts its design from random contents drawn from ``SEED`` (Random initial state). ``RANDOM_INIT=0`` starts the registers unknown in the simulator and at zero under Verilator instead.
 
 Measured results
 ----------------
@@ -443,4 +638,5 @@ Not yet verified
 * The false-alarm target is not shown, because neither decoder gives enough alarms in 200,000 noise-only candidates per code to bound the ratio.
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
-* No target runs from random initial state. The netlist of the small build has run the two small CI sets from X (``netlist-sim-long``), and the abort, long and large-build tests have not run on a netlist. Layout and the equivalence check of the routed netlist have been run on units up to ``cb_pe`` (``make pnr``), not on ``cb_core``, ``cb_core_slice`` or ``cb_top``.
+* The top-level sets fail their first test from random initial state at seed 1, at the first clock edge in reset (Random initial state), so ``make coverage`` and ``make ci`` fail, and the coverage figures above were measured from zero contents.
+* The netlist runs start from X, not from random contents. The netlist of the small build has run the two small CI sets from X (``netlist-sim-long``), and the abort, long and large-build tests have not run on a netlist. Layout and the equivalence check of the routed netlist have been run on units up to ``cb_pe`` (``make pnr``), not on ``cb_core``, ``cb_core_slice`` or ``cb_top``.
