@@ -486,7 +486,7 @@ Make targets
 
 ``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``, in that order of start, so that the longest chains (the two Verilator builds and the proofs) start first under ``make -j``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
-On a clean clone of this branch (commit 5895a82) with an empty home folder, ``taskset -c 0,1 .ci/run`` (two jobs) ran for 40 minutes 8 seconds and failed at ``top-cov-a``, on the known issue under Random initial state. The 8-core machine was shared, with a load average of 19 to 42 during the run. The small coverage build was done after 18 minutes and the large one, which Verilator writes as 253 C++ files, after 31 minutes, with the proofs running beside them. After the failure make started no more jobs, so ``rom``, ``format``, ``lint``, ``elab``, ``top-cov-b``, ``top-cov-large``, the coverage report, ``model-test``, ``float-check``, ``model-agree``, ``test-cb-plan``, ``core-slice-icg`` and ``sweep-smoke`` did not run in it, and a full run takes longer. The half-hour aim is therefore not shown. No run on four jobs was measured.
+On a clean clone of this branch (commit 5895a82) with an empty home folder, ``taskset -c 0,1 .ci/run`` (two jobs) ran for 40 minutes 8 seconds and failed at ``top-cov-a``, on the known issue under Random initial state. The 8-core machine was shared, with a load average of 19 to 42 during the run. The small coverage build was done after 18 minutes and the large one, which Verilator writes as 253 C++ files, after 31 minutes, with the proofs running beside them. After the failure make started no more jobs, so ``rom``, ``format``, ``lint``, ``elab``, ``top-cov-b``, ``top-cov-large``, the coverage report, ``model-test``, ``float-check``, ``model-agree``, ``test-cb-plan``, ``core-slice-icg`` and ``sweep-smoke`` did not run in it, and a full run takes longer. Afterwards on the same machine, ``top-cov-b`` took about 3 minutes and ``top-cov-large`` about 14 minutes, side by side, and ``rom``, ``format``, ``lint``, ``elab``, ``model-test``, ``float-check``, ``model-agree`` and ``sweep-smoke`` passed in 153 s with ``taskset -c 0,1 make -j2``. ``core-slice-icg`` had taken 12 minutes on two threads in an earlier run from random contents. The half-hour aim is therefore not met on this machine. No run on four jobs was measured.
 
 .. list-table::
    :header-rows: 1
