@@ -4,6 +4,7 @@ PLAN_TB := dv/tb/plan
 PLAN_VECTORS := $(BUILD_DIR)/plan/plan_vectors.txt
 PLAN_ROM := dv/tests/cases/plan/rom_tables.txt
 PLAN_COVERAGE_DIR := $(BUILD_DIR)/plan/coverage
+PLAN_RANDOM = $(call random_start,cb_plan)
 
 TESTS += test-cb-plan
 
@@ -28,7 +29,7 @@ plan-rom-check:
 test-cb-plan: $(PLAN_VECTORS) plan-rom-check
 	@echo "test: cb_plan_tb, seed $(SEED)"
 	$(call sim_run,$(PLAN_TB)/cb_plan_tb.f,cb_plan_tb,$(SEED),+vectors=$(abspath $(PLAN_VECTORS)) \
-	  +rom=$(abspath $(PLAN_ROM)))
+	  +rom=$(abspath $(PLAN_ROM)),$(PLAN_RANDOM))
 
 # Line and branch coverage of the unit test under Verilator, outside CI
 plan-coverage: $(PLAN_VECTORS) plan-rom-check
