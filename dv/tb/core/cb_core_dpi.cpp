@@ -77,6 +77,7 @@ std::map<std::string, std::map<std::string, int>> g_class_statuses;
 std::map<std::string, int> g_coverage;
 std::map<std::string, Sent> g_sent;
 std::map<std::string, int> g_stop_coverage;
+std::map<std::string, int> g_stopped;
 int g_stop_pairs = 0;
 
 const char *kStatusNames[] = {"ok", "crc-fail", "early-term", "invalid", "no-table", "aborted", "skipped"};
@@ -320,6 +321,7 @@ int cbm_tb_check(int number, int status, int rnti_index, int rnti_value, int met
             cycles_ok;
   g_checked++;
   g_statuses[kStatusNames[want.status]]++;
+  if (pair.stopped) g_stopped[pair.kind]++;
   if (pair.kind.compare(0, 5, "class") == 0) g_class_statuses[pair.kind][kStatusNames[want.status]]++;
   if (pair.sent) {
     uint8_t bits[CBM_MAX_A];
@@ -372,6 +374,9 @@ int cbm_tb_summary(int budget) {
   std::printf("cbm_tb: statuses:");
   for (const auto &entry : g_statuses) std::printf(" %s %d", entry.first.c_str(), entry.second);
   std::printf("\n");
+  std::printf("cbm_tb: stopped pairs:");
+  for (const auto &entry : g_stopped) std::printf(" %s %d", entry.first.c_str(), entry.second);
+  std::printf("%s\n", g_stopped.empty() ? " none" : "");
   for (const auto &entry : g_coverage)
     std::printf("cbm_tb: %4d pairs with %s\n", entry.second, entry.first.c_str());
   for (const auto &entry : g_cycles) {

@@ -223,6 +223,7 @@ core_noise_run = \
       status=1; continue; \
     fi; \
     echo "noise: $$name $$(sed -n 's/^cbm_tb: \(statuses: .*\)/\1/p' $$log)"; \
+    echo "noise: $$name $$(sed -n 's/^cbm_tb: \(stopped pairs: .*\)/\1/p' $$log)"; \
     target=met; [ $$share -le 40 ] || target=MISSED; \
     results="$$results$$name $$full $$noise $$share% $$target\n"; \
   done; \
