@@ -345,6 +345,7 @@
     int target;
     int image_on;
     int image_off;
+    stop_list_t no_bits;
     int unsigned split = 0;
     int unsigned all_old = 0;
     int unsigned all_new = 0;
@@ -367,7 +368,7 @@
     void'(stop_at(fill, 16, 4, 140));
     stop_load(0);
     image_on = stop_set_image[target];
-    image_off = stop_image(stop_base(0, target), {});
+    image_off = stop_image(stop_base(0, target), no_bits);
     stop_commit_state = 1;
     note($sformatf("set %0d flips its stop bit for level 4 and K = 164", target));
 
