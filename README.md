@@ -53,7 +53,8 @@ There are two builds of `cb_top`: the large build with four decoder cores, 144-u
 - Job deadlines and host abort: pairs not yet dispatched are reported as skipped, pairs in a core are ended by a kill mask, a job tag stays live until its last write response, and the fills of expired jobs are dropped through an owed-fill list.
 - Core drain by a per-core online bit, with the core clock gated once the core is idle and restarted with an acknowledgement from the gated clock before it takes a pair.
 - Pair enumeration in candidate then size order, invalid and no-table pairs reported without decoding, one pair dispatched a cycle to any free core, a table snapshot taken at dispatch, results released in pair order from a reorder buffer.
-- Rate recovery for repetition, puncturing and shortening with sub-block deinterleaving, set choice from the candidate's mean magnitude, and a seven-threshold quantizer with a 3-bit mode.
+- Rate recovery for repetition, puncturing and shortening with sub-block deinterleaving, set choice from the candidate's mean magnitude, and a seven-threshold quantizer with a 3-bit mode that reduces the channel quantizer alone (shortened positions keep magnitude 7, and the f, g and metric tables keep eight magnitudes).
+- Stop bits by aggregation level and K bucket in every table image: a noise-only candidate whose mean magnitude picks a stopped set is reported as early-terminated without decoding, and its core takes the next pair at once.
 - Code construction in hardware (N, frozen set with pre-freezing, iIL pattern, node schedule with rate-0, rate-1, repetition and SPC nodes), from constant tables generated out of the installed py3gpp package.
 - 32 processing elements a path, LUT f and g and a metric table per depth, pointer-based lazy copy of indices, partial sums and decoded bits, a pipelined sorter, per-path CRC with RNTI masking, path-metric checkpoints with thresholds by code class, and CRC-based early termination.
 - Table store of 20 banks with DMA image loading, CRC-32 check, staged commit by set mask, a generation counter and per-bank reference counts.
@@ -61,30 +62,31 @@ There are two builds of `cb_top`: the large build with four decoder cores, 144-u
 
 ## Measured results
 
-Figures are from the make targets named, at seed 1. Targets are the requirements' figures.
+Figures are from the make targets named, at seed 1. Targets are the requirements' figures. The model sweeps use the committed ib4 (4-bit) and ib3 (3-bit) sets with the calibrated stop bits and termination thresholds.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | full decode at N = 512, K = 164, L = 8, decoder cycles | at most 1,500 | 579 | `make core-test`, `make test-cb-dec` |
 | fork step, from the node indices to the next operation, worst over node classes | at most 4 cycles | 4 | `make test-cb-dec` |
-| kill bit of a pair held by a core to its aborted result on the core's result port | at most 32 cycles | 6 | `make core-kill` |
+| kill bit of a pair held by a core to its aborted result on the core's result port | at most 32 cycles | 8 (14 at seed 2), with the result port held by the testbench | `make core-kill` |
 | 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
-| 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,068 at level 4, 38,168 at level 16 | `make top-large-throughput` |
-| noise-only decodes at N = 512, K = 164, L = 8, mean share of a full decode | at most 40% | 83% at AL 4 and at AL 8 (300 candidates each, committed ib4 sets) | `make core-noise` |
-| noise-only share from the model, the six codes of the accuracy table | at most 40% | 67% to 83% (20,000 candidates per code) | `make sweep-noise` |
-| accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode | at most 0.3 dB | 0.11 to 0.49 dB, met for 5 of 6 codes | `make sweep-accuracy` |
-| accuracy gap, 3-bit mode | at most 0.7 dB | 0.58 to 1.82 dB, met for 1 of 6 codes | `make sweep-accuracy` |
-| false alarms of the bit-exact model against the floating-point decoder, same eight RNTIs | at most 1.5 times | 5 (ib4) and 4 (ib3) against 5 over 1,200,000 noise-only candidates, too few to show the ratio | `make sweep-falsealarm` |
-| RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches | `make core-agree` |
+| 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | LARGE_THROUGHPUT | `make top-large-throughput` |
+| noise-only decodes on the RTL at N = 512, K = 164, L = 8, mean share of a full decode | at most 40% | 0% at AL 4 (all candidates stopped), 82% at AL 8 (2,000 candidates each; 0% and 83% with 300 each on the committed images) | `make core-noise CORE_NOISE_PAIRS=2000`, `make core-noise` |
+| noise-only share from the model, the six codes of the accuracy table | at most 40% | ib4: 43.7%, 0%, 72.7%, 0%, 73.0% and 81.8%; ib3: 43.3%, 0%, 72.3%, 0%, 73.7% and 0% (AL 2, 4, 8 at A = 12, 140; 20,000 candidates per code) | `make sweep-noise` |
+| accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode, termination on (off) | at most 0.3 dB | 0.24 (0.13), 0.11 (0.11), 0.28 (0.28), 0.15 (0.15), 0.34 (0.34) and 0.23 (0.23) dB, met for 5 of 6 codes | `make sweep-accuracy` |
+| accuracy gap, 3-bit mode, termination on (off) | at most 0.7 dB | 0.52 (0.34), 0.26 (0.26), 0.61 (0.61), 0.33 (0.33), 0.52 (0.52) and 0.53 (0.53) dB, met for 6 of 6 codes | `make sweep-accuracy` |
+| accuracy gap with LLRs 1 dB below the stated scale, termination on | 0.3 dB (4-bit), 0.7 dB (3-bit) | 4-bit 0.34, 0.11, 0.40, 0.09, 0.48 and 0.20 dB; 3-bit 0.72, 0.23, 0.67, 0.32, 0.63 and 0.60 dB | `make sweep-accuracy` (both scales) |
+| false alarms of the bit-exact model against the floating-point decoder, same eight RNTIs | at most 1.5 times | 1 (ib4) and 4 (ib3) against 5 over 1,200,000 noise-only candidates, ratios 0.20 (95% range 0 to 1.79) and 0.80 (0.16 to 3.72) | `make sweep-falsealarm` |
+| RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
-| RTL line and branch coverage, both builds | 90% | 96.3% of lines, 97.4% of branches (cb_tbl lines 86.3%, cb_plan lines 87.2%), on the RTL of commit 1efdeef | `make coverage` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 34 killed, 4 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py run --ids ID`, `make mutants-prove` |
-| small build after synthesis, slow corner, 2,604 ps | no negative slack | +64 ps in the plain report, +8 ps on the synthesis tool's layout estimate (527,438 cells, commit 3f9700f) | `make synth TOP=cb_top SYNTH_BUILD=small` |
-| large build after synthesis, slow corner, 2,604 ps | no negative slack | +40 ps in the plain report, +2 ps on the layout estimate (1,940,980 cells, commit 3f9700f) | `make synth TOP=cb_top SYNTH_BUILD=large` |
-| synthesized netlist of the small build, from X in the simulator | passes one top-level test and leaves reset with every control output known | `smoke` and `dci` pass with every record equal to the RTL run, and the 14 control outputs are known from the fourth edge after each reset | `make netlist-sim` |
-| layout of the units below `cb_core`, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all ten units below `cb_core` pass on their present RTL, smallest setup slack 236 ps (`cb_path`, WC), smallest hold slack 2.1 ps (`cb_tbl`, BC); `cb_core`, `cb_core_slice` and `cb_top` not laid out | `make pnr`, `make pnr PNR_UNITS=<unit>` |
+| RTL line and branch coverage, both builds | 90% | COVERAGE_FIGURE | `make coverage` |
+| mutants | every one killed, proved equivalent or waived (at most two) | MUTANT_FIGURE | `make mutants`, `scripts/mutants.py run --ids ID`, `make mutants-prove` |
+| small build after synthesis, slow corner, 2,604 ps | no negative slack | +64 ps in the plain report, +8 ps on the synthesis tool's layout estimate (527,438 cells), on commit 3f9700f, before the stop read and the module splits; `cb_core` alone gives +45 ps on the present RTL | `make synth TOP=cb_top SYNTH_BUILD=small`, `make synth TOP=cb_core` |
+| large build after synthesis, slow corner, 2,604 ps | no negative slack | +40 ps in the plain report, +2 ps on the layout estimate (1,940,980 cells), on commit 3f9700f | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| synthesized netlist of the small build, from X in the simulator | passes one top-level test and leaves reset with every control output known | `smoke` and `dci` pass with every record equal to the RTL run, and the 14 control outputs are known from the fourth edge after each reset, on commit 3f9700f | `make netlist-sim` |
+| layout of the units below `cb_core`, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all ten units below `cb_core` passed on the RTL of commit 3f9700f, smallest setup slack 236 ps (`cb_path`, WC), smallest hold slack 2.1 ps (`cb_tbl`, BC); `cb_quant`, `cb_path`, `cb_pe` and the split scheduler have changed since and were not laid out again; `cb_core`, `cb_core_slice` and `cb_top` not laid out | `make pnr`, `make pnr PNR_UNITS=<unit>` |
 
-The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 20,000 frames per point. The full model runs used four worker threads on a shared 8-core machine and took 1,300 s (`sweep-calibrate`), 908 s (`sweep-accuracy`), 67 s (`sweep-noise`) and 1,497 s (`sweep-falsealarm`) of wall time. The gaps per code and the calibration of the termination thresholds are in `dv/sweep/README.rst`. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated across aborts and skips, and the bank reference counts with ended pairs (see `dv/formal/README.rst`).
+The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with 20,000 frames per point. The stop bits and the checkpoint thresholds were calibrated together with one allowance of 0.1% of the correct decodes per code, list size and LLR scale (`make sweep-calibrate`, 435 s on six threads). The gaps per code, the stop bits per level and K bucket, the calibration, the loss split of AL 8, A = 12 (`make sweep-split`) and the run times are in `dv/sweep/README.rst`. `make formal` proves the sorter at list sizes 2 and 4, the reorder buffer's order with none lost or duplicated across aborts and skips, and the bank reference counts with ended pairs (see `dv/formal/README.rst`).
 
 ## Building and testing
 
@@ -96,10 +98,15 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 
 | issue | reason |
 | --- | --- |
-| The early-termination target is missed: noise-only candidates take 83% of a full decode at N = 512, K = 164, L = 8 on the RTL and 67% to 83% in the model, against 40%. At each code's 1% point a noise-only candidate collects a smaller best metric than the tail of the correct decodes, so thresholds on the best metric by set and code class never stop it. A floor on the set (threshold 0 below the lowest set of correct decodes) reaches 24% to 46% at AL 2 but nothing at AL 4 and 8, whose code class it shares with AL 16, and it widened one 3-bit gap, so it stays off (`SWEEP_SET_FLOOR`). | the statistic needs an architecture change and a new review |
-| The accuracy targets are missed after three table designs: the 4-bit gap is 0.49 dB at AL 8, A = 12, and the 3-bit gaps are 1.10, 1.27, 0.91, 1.55 and 1.82 dB at AL 2, A = 12, AL 4, A = 12 and 140, and AL 8, A = 12 and 140. | table design |
-| The false-alarm target is not shown: 200,000 noise-only candidates per code gave 5 alarms for the floating-point decoder and 5 and 4 for the bit-exact model over the six codes, a ratio of 1.0 and 0.8 whose 95% range reaches about 4. | statistics |
-| The termination thresholds end at most 0.1% of the correct calibration decodes, but up to 0.35% of the correct 3-bit AL 2, A = 12 frames at -1.5 dB in a separate run. Code class 2 (N = 128, K of 101 and up) has no calibration code and keeps its thresholds off, and L = 4 is not calibrated. | calibration frame count |
-| Timing margins are thin in places: `cb_core` meets the plain synthesis report by 30 ps in its own run, and `cb_pe` and `cb_path` miss it by 126 ps and 140 ps in their own runs, on paths from inputs that a unit run charges the full input delay of `cb.sdc` (inside `cb_core` those inputs come from registers, and both builds meet it). The report moves between commits whose changes lie outside the worst path: the large build gave +169 ps on 1efdeef and +40 ps on 3f9700f, which only changed the owed-fill list of `cb_llr_in`, and the small build +31 ps on 78c1753 and -136 ps on 35347cb. | synthesis variation; the routed units have 236 ps or more |
-| Layout and the equivalence check of the routed netlist have been run unit by unit up to `cb_pe`, but not on `cb_core`, `cb_core_slice` or either build of `cb_top`, so the gated core clock has no clock-tree timing yet. No DRC or LVS has been run with the PDK's rule decks. The synthesized netlist has run only the two small CI sets of top-level tests. | layout run time |
-| The sorter proof at list size 8 did not finish within 20 minutes. Size 8 is covered by simulation of the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
+| The early-termination target is missed on the RTL at AL 8: noise-only candidates at N = 512, K = 164, L = 8 take 82% of a full decode at AL 8 and 0% at AL 4. In the model the target is missed at AL 2, 4 and 8 with A = 12 (43.7% to 73.7%) and for ib4 at AL 8, A = 140 (81.8%). At A = 12 the noise-only candidates and the correct decodes near the 1% point pick the same sets, and at AL 8, A = 140 the ib4 noise-only candidates pick set 4, where correct calibration decodes used up the allowance, so no stop bit can be set there. | the mean-magnitude statistic cannot separate these codes; a different statistic needs an architecture change and a new review |
+| The 4-bit accuracy target is missed at AL 8, A = 12 by 0.04 dB (0.34 dB, after a second design of ib4 sets 0 and 1 that narrowed it from 0.49 dB). `make sweep-split` puts 0.04 dB of the gap in the channel quantizer and 0.42 dB in the f, g and metric tables (measured before that second design). With LLRs 1 dB below the stated scale, 4-bit misses at AL 2, 4 and 8 with A = 12 (0.34, 0.40 and 0.48 dB) and 3-bit at AL 2, A = 12 (0.72 dB). | table design |
+| The false-alarm target is not shown: the ratios are below 1.5, but with 5 float alarms over 1,200,000 candidates their 95% ranges reach above it. The harness flags ib3 at AL 4, A = 12 (3 alarms against 1). | statistics |
+| The stop bits and thresholds hold the 0.1% allowance on the calibration frames only. At the nominal scale the termination moves the 1% point of AL 2, A = 12 by 0.11 dB (4-bit) and 0.18 dB (3-bit). K buckets without a calibration code (the calibrated ones are AL 1 buckets 0, 1, 3 and 6, AL 2 to 16 buckets 0, 1, 3, 6, 11 and 16, and PBCH) have no stop bits. Code class 2 has no thresholds, and L = 4 is not calibrated. | calibration frame count and run time |
+| The top-level tests start from zero register contents, not random ones (`TOP_RANDOM_INIT=0`). Verilator applies an asynchronous reset that is already low at time zero only at the first clock edge, and where the reset synchronizer starts at 0 the units see no falling edge, so their random outputs reach the port checks at that edge. Starting the testbench's reset high and dropping it after time zero, and Verilator's initial edges, did not remove it. Unit and core tests start from random contents. | simulation of an asynchronous reset at time zero |
+| CI_TIME_ISSUE | CI run time |
+| Timing is not closed on the present RTL: both builds were last synthesized on commit 3f9700f (+64 ps small, +40 ps large), before the stop read, the unclamped tables and the module splits. `cb_core` alone meets by 45 ps on the present RTL. `cb_pe` and `cb_path` missed their own runs by 126 ps and 140 ps on input paths that a unit run charges the full input delay of `cb.sdc`, and the report moved by up to 167 ps between commits whose changes lay outside the worst path. | synthesis not rerun this round |
+| Layout and the equivalence check of the routed netlist were run unit by unit up to `cb_pe` on the RTL of commit 3f9700f, not on the present RTL of `cb_quant`, `cb_path`, `cb_pe` and `cb_sched`, and not on `cb_core`, `cb_core_slice` or `cb_top`, so the gated core clock has no clock-tree timing. No DRC or LVS has been run with the PDK's rule decks. The synthesized netlist has run only the small build's CI sets. | layout run time |
+| The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters, and the path sequencer's split was proved equivalent by the equivalence checker in both directions. | proof run time |
+| The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
+| The cover point `cb_sched_live.Full` (every live job tag in use) is missed by the CI sets. | no test fills the live-tag list |
+| Dropping the 4 KB limit from the record bursts is caught by `test-cb-out` but not by the top-level CI sets at seed 1, whose bursts never reach a 4 KB boundary with more records ready than fit below it. | test gap |
