@@ -148,7 +148,7 @@ The plan was revised for stop bits and the 3-bit mode as a channel quantizer, an
    * - 18. A level-16 DCI 0.5 dB above its 1% point, from a demapper whose noise estimate is 1.5 dB high, falls into a stopped set.
      - high
      - The interface specification states the LLR scale, and the stop bits and thresholds are calibrated at that scale and at LLRs 1 dB below it.
-     - ``sweep-accuracy`` with ``SWEEP_SCALE_DB=-1``, with termination on and off
+     - ``sweep-accuracy``, which runs every code at the stated scale and at LLRs 1 dB below it, with termination on and off
    * - 19. The mask and three checkpoints, each allowed to lose 0.1% of frames, add up to 0.4%.
      - medium
      - One allowance of 0.1% per code, shared by the stop bits and the checkpoints and calibrated together.
@@ -156,4 +156,4 @@ The plan was revised for stop bits and the 3-bit mode as a channel quantizer, an
    * - 20. A stopped pair that waits in the front end for the decode ahead of it saves little, because the next pair's front end waits with it.
      - medium
      - The front end hands the stopped result over at once and takes the next pair, and the reorder buffer restores pair order.
-     - top-level ``stop_mix`` (on one core, 8 full decodes with a stopped pair after each against the decodes alone), ``stop_backpressure`` and ``stop_abort``
+     - top-level ``stop_mix`` (on one core, 8 full decodes with a stopped pair after each against the decodes alone), ``stop_backpressure`` and ``stop_abort``, and ``core-stop-time`` (12 decodes with and without 12 stopped pairs between them)
