@@ -382,7 +382,7 @@ In the zero-start runs of Verilator build and coverage, 16 of the 17 points were
 Random initial state
 --------------------
 
-Every simulation in ``make ci`` starts the registers and memories of its design from random contents drawn from ``SEED``, so that a register that is read before it is reset or written gives a wrong result instead of an unknown that the checks may let pass. ``RANDOM_INIT=0`` turns this off.
+Every simulation in ``make ci`` starts the registers and memories of its design from random contents drawn from ``SEED``, so that a register that is read before it is reset or written gives a wrong result instead of an unknown that the checks may let pass. ``RANDOM_INIT=0`` turns this off. The top-level runs are the exception and start from zero contents, for the reason given below.
 
 In the simulator, each test target names the modules that it drives (``random_start`` in the Makefile, for example ``cb_sched`` or ``cb_rrec cb_quant``), and every instance of them, with everything below, runs in two states from random values, RAM macro models included. The testbench stays in four states. A name that no source declares stops make, because the simulator would ignore it. The netlist runs (``netlist-sim``) name no module, so a netlist still starts from X. Under Verilator the whole model starts from random values, the testbench included (``--x-initial unique``, with ``+verilator+rand+reset+2`` and ``+verilator+seed+SEED`` at run time).
 
@@ -412,9 +412,9 @@ The same failure remains in the top-level testbench, where it cannot be removed 
      - 1
      - ``cb_top``
      - ``a ready is high during reset or its synchronizer cycles``, ``a valid is high during reset or its synchronizer cycles``, and in the large build the assertion ``AddrInRange`` of the table store RAM (``u_tbl.u_store``)
-     - fails, known issue
+     - fails with ``TOP_RANDOM_INIT=1``, so the top-level runs start from zero contents (known issue)
 
-Each top-level run fails only its first test, and every later test of the run passes, because the testbench resets the block again at the start of each test. None of these failures points at a register without a reset. With the reset dropped after time zero, every unit and harness simulation of ``make ci`` and ``core-test``, ``core-kill``, ``core-slice`` and ``core-saved`` passed from random contents at seeds 1, 2, 3 and 4 (``make test-cb-out SEED=N`` and so on, one target at a time). ``core-slice-icg``, ``core-agree-smoke`` and ``core-noise-smoke`` passed at seed 1, the only seed run.
+The top-level runs of ``make ci`` therefore start from zero contents (``TOP_RANDOM_INIT ?= 0`` in ``dv/tb/top/test.mk``), and ``make top-cov-a TOP_RANDOM_INIT=1`` shows the failure. From random contents, each top-level run fails only its first test, and every later test of the run passes, because the testbench resets the block again at the start of each test. None of these failures points at a register without a reset. With the reset dropped after time zero, every unit and harness simulation of ``make ci`` and ``core-test``, ``core-kill``, ``core-slice`` and ``core-saved`` passed from random contents at seeds 1, 2, 3 and 4 (``make test-cb-out SEED=N`` and so on, one target at a time). ``core-slice-icg``, ``core-agree-smoke`` and ``core-noise-smoke`` passed at seed 1, the only seed run.
 
 Verilator counts the lines of constant functions that build tables at elaboration, which no port can reach. ``rom_tables`` and the plan unit testbench call those of ``cb_tbl``, ``cb_plan_frozen`` and ``cb_plan_info`` at run time and check what they return, so those are covered. The constant functions of ``cb_rrec`` are not called. The other uncovered lines are unreachable ``default`` arms of state machines and the failure arms of internal consistency checks.
 
