@@ -416,11 +416,11 @@ The same failure remains in the top-level testbench, where it cannot be removed 
 
 The top-level runs of ``make ci`` therefore start from zero contents (``TOP_RANDOM_INIT ?= 0`` in ``dv/tb/top/test.mk``), and ``make top-cov-a TOP_RANDOM_INIT=1`` shows the failure. From random contents, each top-level run fails only its first test, and every later test of the run passes, because the testbench resets the block again at the start of each test. None of these failures points at a register without a reset. With the reset dropped after time zero, every unit and harness simulation of ``make ci`` and ``core-test``, ``core-kill``, ``core-slice`` and ``core-saved`` passed from random contents at seeds 1, 2, 3 and 4 (``make test-cb-out SEED=N`` and so on, one target at a time). ``core-slice-icg``, ``core-agree-smoke`` and ``core-noise-smoke`` passed at seed 1, the only seed run.
 
-Verilator counts the lines of constant functions that build tables at elaboration, which no port can reach. ``rom_tables`` and the plan unit testbench call those of ``cb_tbl``, ``cb_plan_frozen`` and ``cb_plan_info`` at run time and check what they return, so those are covered. The constant functions of ``cb_rrec`` are not called. The other uncovered lines are unreachable ``default`` arms of state machines and the failure arms of internal consistency checks.
+The top-level test ``rom_tables`` and the plan unit testbench also call the constant functions of ``cb_tbl``, ``cb_plan_frozen`` and ``cb_plan_info`` at run time and check the tables that they return against independent references. Those functions are in the exclusions all the same, so the figures count neither their lines nor these calls. The other uncovered lines are unreachable ``default`` arms of state machines and the failure arms of internal consistency checks.
 
 ``make plan-coverage`` builds the plan unit testbench under Verilator with the same coverage options, runs it once and writes the annotated sources and ``report.txt`` into ``build/plan/coverage``. It is not part of ``make ci``.
 
-On commit d3872e7, ``make coverage`` gave ``cb_tbl`` 86.3% of its lines and 95.9% of its branches, and ``cb_plan`` 87.2% and 95.1%. The new tests were then run alone under the same coverage build of both builds, and their data merged with that run. The merged data give ``cb_tbl`` 99.1% and 98.6%, ``cb_plan`` 99.7% and 99.0%, and all units together 98.2% of lines and 97.7% of branches. The points left in the two units are the ``default`` arms of their state machines. ``tbl_beats`` and ``tbl_banks`` reach no line that the other tests missed, so the gain comes from ``rom_tables``. ``make plan-coverage`` gives ``cb_plan`` 99.7% of lines and 99.0% of branches, against 86.9% and 94.1% for the unit testbench without the dropped plans and the table checks, and only the same ``default`` arm is left. The full ``make coverage`` has not been run again with the new tests.
+Before the exclusions were introduced, on commit d3872e7, ``make coverage`` gave ``cb_tbl`` 86.3% of its lines and 95.9% of its branches, and ``cb_plan`` 87.2% and 95.1%. The new tests were then run alone under the same coverage build of both builds, and their data merged with that run. The merged data give ``cb_tbl`` 99.1% and 98.6%, ``cb_plan`` 99.7% and 99.0%, and all units together 98.2% of lines and 97.7% of branches. The points left in the two units are the ``default`` arms of their state machines. ``tbl_beats`` and ``tbl_banks`` reach no line that the other tests missed, so the gain comes from ``rom_tables``. ``make plan-coverage`` gives ``cb_plan`` 99.7% of lines and 99.0% of branches, against 86.9% and 94.1% for the unit testbench without the dropped plans and the table checks, and only the same ``default`` arm is left. The full ``make coverage`` has not been run again with the new tests.
 
 Formal proofs
 -------------
