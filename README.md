@@ -70,7 +70,7 @@ Figures are from the make targets named, at seed 1. Targets are the requirements
 | fork step, from the node indices to the next operation, worst over node classes | at most 4 cycles | 4 | `make test-cb-dec` |
 | kill bit of a pair held by a core to its aborted result on the core's result port | at most 32 cycles | 8 (14 at seed 2), with the result port held by the testbench | `make core-kill` |
 | 64 such decodes on the small build, doorbell to last write response | at most 110,000 cycles | 36,892 | `make top-test` (throughput test) |
-| 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | LARGE_THROUGHPUT | `make top-large-throughput` |
+| 256 such decodes on the large build, doorbell to last write response | at most 110,000 cycles | 37,074 at level 4, 38,180 at level 16 | `make top-large-throughput` |
 | noise-only decodes on the RTL at N = 512, K = 164, L = 8, mean share of a full decode | at most 40% | 0% at AL 4 (all candidates stopped), 82% at AL 8 (2,000 candidates each; 0% and 83% with 300 each on the committed images) | `make core-noise CORE_NOISE_PAIRS=2000`, `make core-noise` |
 | noise-only share from the model, the six codes of the accuracy table | at most 40% | ib4: 43.7%, 0%, 72.7%, 0%, 73.0% and 81.8%; ib3: 43.3%, 0%, 72.3%, 0%, 73.7% and 0% (AL 2, 4, 8 at A = 12, 140; 20,000 candidates per code) | `make sweep-noise` |
 | accuracy gap to floating-point CA-SCL at 1% block error, 4-bit mode, termination on (off) | at most 0.3 dB | 0.24 (0.13), 0.11 (0.11), 0.28 (0.28), 0.15 (0.15), 0.34 (0.34) and 0.23 (0.23) dB, met for 5 of 6 codes | `make sweep-accuracy` |
