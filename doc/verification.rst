@@ -248,7 +248,7 @@ The target then merges the three data files and runs ``dv/coverage/coverage_repo
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with its file and the reason. A row excludes the lines from ``function`` to ``endfunction``. The nine rows are constant functions that build ROM tables at elaboration (in ``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``, ``cb_path_crc`` and ``cb_tbl``) or are called only by such functions. They run before time zero, so no test can reach their lines.
 
-``make coverage`` gives no figures on this branch, because each top-level run fails its first test from random contents (Random initial state). The figures below come from the same three runs on the builds of the measured CI run (commit 5895a82, seed 1) started from zero contents, that is, the binaries of ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` run without ``+verilator+rand+reset+2``, then merged and reported by ``coverage_report.py`` as the target does. Every test of the three runs passed. Both totals are above 90 %, and the lowest unit is ``cb_pe`` at 96.2 % of lines and 93.0 % of branches.
+The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a clean clone of commit 5325046 (seed 1, top-level runs from zero contents). Every test of the three runs passed, both totals are above 90 %, and the lowest unit is ``cb_pe`` at 97.1 % of lines and ``cb_path`` at 95.8 % of branches.
 
 .. list-table::
    :header-rows: 1
@@ -257,8 +257,8 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with
      - lines hit
      - branches hit
    * - ``cb_core``
-     - 160/162 (98.8 %)
-     - 75/76 (98.7 %)
+     - 176/179 (98.3 %)
+     - 85/87 (97.7 %)
    * - ``cb_csr``
      - 210/210 (100.0 %)
      - 92/92 (100.0 %)
@@ -269,17 +269,17 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with
      - 131/133 (98.5 %)
      - 50/51 (98.0 %)
    * - ``cb_path``
-     - 945/958 (98.6 %)
-     - 286/299 (95.7 %)
+     - 948/961 (98.6 %)
+     - 300/313 (95.8 %)
    * - ``cb_pe``
-     - 177/184 (96.2 %)
-     - 53/57 (93.0 %)
+     - 165/170 (97.1 %)
+     - 49/51 (96.1 %)
    * - ``cb_plan``
      - 287/288 (99.7 %)
      - 97/98 (99.0 %)
    * - ``cb_quant``
-     - 201/202 (99.5 %)
-     - 91/92 (98.9 %)
+     - 230/232 (99.1 %)
+     - 104/106 (98.1 %)
    * - ``cb_rrec``
      - 174/174 (100.0 %)
      - 69/69 (100.0 %)
@@ -289,12 +289,15 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with
    * - ``cb_tbl``
      - 182/184 (98.9 %)
      - 70/71 (98.6 %)
+   * - ``cb_top``
+     - 31/31 (100.0 %)
+     - 17/17 (100.0 %)
    * - shared wrappers (``rtl/common``)
      - 24/24 (100.0 %)
      - 13/13 (100.0 %)
    * - all units
-     - 3,247/3,284 (98.9 %)
-     - 1,157/1,182 (97.9 %)
+     - 3,314/3,351 (98.9 %)
+     - 1,207/1,232 (98.0 %)
 
 Cover points
 ------------
@@ -377,7 +380,7 @@ The cover points of the test plan are the cover properties of the RTL in the tab
      - every live job tag in use
      - missed
 
-In the zero-start runs of Verilator build and coverage, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test keeps every live job tag in use at once.
+In the ``.ci/run`` above, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test keeps every live job tag in use at once.
 
 Random initial state
 --------------------
@@ -539,7 +542,7 @@ Make targets
 
 ``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``, in that order of start, so that the longest chains (the two Verilator builds and the proofs) start first under ``make -j``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
-On a clean clone of this branch (commit 5895a82) with an empty home folder, ``taskset -c 0,1 .ci/run`` (two jobs) ran for 40 minutes 8 seconds and failed at ``top-cov-a``, on the known issue under Random initial state. The 8-core machine was shared, with a load average of 19 to 42 during the run. The small coverage build was done after 18 minutes and the large one, which Verilator writes as 253 C++ files, after 31 minutes, with the proofs running beside them. After the failure make started no more jobs, so ``rom``, ``format``, ``lint``, ``elab``, ``top-cov-b``, ``top-cov-large``, the coverage report, ``model-test``, ``float-check``, ``model-agree``, ``test-cb-plan``, ``core-slice-icg`` and ``sweep-smoke`` did not run in it, and a full run takes longer. Afterwards on the same machine, ``top-cov-b`` took about 3 minutes and ``top-cov-large`` about 14 minutes, side by side, and ``rom``, ``format``, ``lint``, ``elab``, ``model-test``, ``float-check``, ``model-agree`` and ``sweep-smoke`` passed in 153 s with ``taskset -c 0,1 make -j2``. ``core-slice-icg`` had taken 12 minutes on two threads in an earlier run from random contents. The half-hour aim is therefore not met on this machine. No run on four jobs was measured.
+On a clean clone of commit 5325046 with an empty home folder, ``.ci/run`` passed in 50 minutes 47 seconds on four jobs (3,045 s for ``make ci``, 117 minutes of processor time), while a second ``.ci/run`` pinned to two other cores (``taskset -c 6,7``) shared the 8-core machine. The long pole is ``top-cov-large``: the large coverage build, which Verilator writes as some 250 C++ files, followed by the 29 tests of the large set in one run. The half-hour aim is not met. An earlier run of the CI branch pinned to two cores on a heavily loaded machine stopped at a failure after 40 minutes, before the top-level sets had run.
 
 .. list-table::
    :header-rows: 1
