@@ -542,7 +542,7 @@ Make targets
 
 ``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``, in that order of start, so that the longest chains (the two Verilator builds and the proofs) start first under ``make -j``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
-On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed in 50 minutes 47 seconds on four jobs (3,045 s for ``make ci``, 117 minutes of processor time), while a second ``.ci/run`` pinned to two other cores (``taskset -c 6,7``) shared the 8-core machine. The long pole is ``top-cov-large``: the large coverage build, which Verilator writes as some 250 C++ files, followed by the 29 tests of the large set in one run. The half-hour aim is not met. An earlier run of the CI branch pinned to two cores on a heavily loaded machine stopped at a failure after 40 minutes, before the top-level sets had run.
+On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed in 50 minutes 47 seconds on four jobs (3,045 s for ``make ci``, 117 minutes of processor time), while a second ``.ci/run`` pinned to two other cores (``taskset -c 6,7``) shared the 8-core machine. That run, on commit 5325046, which differs only in documents, passed in 70 minutes 30 seconds on two jobs (4,223 s for ``make ci``). The long pole is ``top-cov-large``: the large coverage build, which Verilator writes as some 250 C++ files, followed by the 29 tests of the large set in one run. The half-hour aim is not met. An earlier run of the CI branch pinned to two cores on a heavily loaded machine stopped at a failure after 40 minutes, before the top-level sets had run.
 
 .. list-table::
    :header-rows: 1

@@ -90,7 +90,7 @@ The accuracy codes are aggregation levels 2, 4 and 8 at A = 12 and A = 140, with
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6 and SciPy 1.17.1) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds run once, under Verilator with line and branch coverage, and those runs are the top-level tests. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Unit and core simulations start their design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off), and the top-level runs start from zero contents (see the known issues). On a clean clone with an empty home folder, `.ci/run` passed in 50 minutes 47 seconds on four jobs of the 8-core machine, with a second run pinned to two other cores beside it. Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6 and SciPy 1.17.1) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds run once, under Verilator with line and branch coverage, and those runs are the top-level tests. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Unit and core simulations start their design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off), and the top-level runs start from zero contents (see the known issues). On a clean clone with an empty home folder, `.ci/run` passed in 50 minutes 47 seconds on four jobs of the 8-core machine and in 70 minutes 30 seconds pinned to two cores (`taskset -c 6,7`, two jobs), the two runs side by side. Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
 
 py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing per 38.212. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
 
@@ -103,7 +103,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The false-alarm target is not shown: the ratios are below 1.5, but with 5 float alarms over 1,200,000 candidates their 95% ranges reach above it. The harness flags ib3 at AL 4, A = 12 (3 alarms against 1). | statistics |
 | The stop bits and thresholds hold the 0.1% allowance on the calibration frames only. At the nominal scale the termination moves the 1% point of AL 2, A = 12 by 0.11 dB (4-bit) and 0.18 dB (3-bit). K buckets without a calibration code (the calibrated ones are AL 1 buckets 0, 1, 3 and 6, AL 2 to 16 buckets 0, 1, 3, 6, 11 and 16, and PBCH) have no stop bits. Code class 2 has no thresholds, and L = 4 is not calibrated. | calibration frame count and run time |
 | The top-level tests start from zero register contents, not random ones (`TOP_RANDOM_INIT=0`). Verilator applies an asynchronous reset that is already low at time zero only at the first clock edge, and where the reset synchronizer starts at 0 the units see no falling edge, so their random outputs reach the port checks at that edge. Starting the testbench's reset high and dropping it after time zero, and Verilator's initial edges, did not remove it. Unit and core tests start from random contents. | simulation of an asynchronous reset at time zero |
-| `.ci/run` took 50 minutes 47 seconds on four jobs, against the half-hour aim, while a second run on two pinned cores shared the machine. The long pole is the large build's top-level set under Verilator with coverage (its build and 29 tests in one run). | CI run time |
+| `.ci/run` took 50 minutes 47 seconds on four jobs and 70 minutes 30 seconds on two pinned cores, against the half-hour aim, the two runs side by side. The long pole is the large build's top-level set under Verilator with coverage (its build and 29 tests in one run). | CI run time |
 | Timing is not closed on the present RTL: both builds were last synthesized on commit 3f9700f (+64 ps small, +40 ps large), before the stop read, the unclamped tables and the module splits. `cb_core` alone meets by 45 ps on the present RTL. `cb_pe` and `cb_path` missed their own runs by 126 ps and 140 ps on input paths that a unit run charges the full input delay of `cb.sdc`, and the report moved by up to 167 ps between commits whose changes lay outside the worst path. | synthesis not rerun this round |
 | Layout and the equivalence check of the routed netlist were run unit by unit up to `cb_pe` on the RTL of commit 3f9700f, not on the present RTL of `cb_quant`, `cb_path`, `cb_pe` and `cb_sched`, and not on `cb_core`, `cb_core_slice` or `cb_top`, so the gated core clock has no clock-tree timing. No DRC or LVS has been run with the PDK's rule decks. The synthesized netlist has run only the small build's CI sets. | layout run time |
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters, and the path sequencer's split was proved equivalent by the equivalence checker in both directions. | proof run time |
