@@ -30,44 +30,45 @@ module cb_pe_lane
     logic                            a_sign;
     logic                            b_sign;
     logic                            half;
-    logic [NumMags-1:0]              a_hot;
-    logic [NumMags-1:0]              b_hot;
-    logic [        1:0][NumMags-1:0] row_hot;
-    logic [NumMags-1:0][ IndexW-1:0] row;
-    logic [ IndexW-1:0]              entry;
+    logic [ NumMags-1:0]             a_hot;
+    logic [ NumMags-1:0]             b_hot;
+    logic [MagPairs-1:0]             pair_hot;
+    logic [         1:0][IndexW-1:0] side_entry;
+    logic [  IndexW-1:0]             entry;
     logic                            sign;
 
     assign a_sign = a_i[pe][IndexW-1];
     assign b_sign = b_i[pe][IndexW-1];
     assign half   = a_sign ^ b_sign ^ (op_g_i && !psum_i[pe]);
 
-    // Decode the magnitudes to one-hot
+    // Decode the magnitude pair to one-hot
     // Each index memory output would otherwise select a whole level of the 128-entry mux,
     // so the decode is placed first and every select line drives a handful of gates.
     always_comb begin
       for (int unsigned mag = 0; mag < NumMags; mag++) begin
         a_hot[mag] = a_i[pe][MagW-1:0] == MagW'(mag);
         b_hot[mag] = b_i[pe][MagW-1:0] == MagW'(mag);
-        row_hot[0][mag] = a_hot[mag] && !half;
-        row_hot[1][mag] = a_hot[mag] && half;
+      end
+      for (int unsigned a_mag = 0; a_mag < NumMags; a_mag++) begin
+        for (int unsigned b_mag = 0; b_mag < NumMags; b_mag++) begin
+          pair_hot[a_mag*NumMags+b_mag] = a_hot[a_mag] && b_hot[b_mag];
+        end
       end
     end
 
-    // Pick the row by half and a, then the entry by b
+    // Read the entry of both halves, then pick one
+    // The half depends on both signs and the partial sum, which arrive last, so it only
+    // drives the final two-way select of each PE.
     always_comb begin
-      row = '0;
+      side_entry = '0;
       for (int unsigned side = 0; side < 2; side++) begin
-        for (int unsigned a_mag = 0; a_mag < NumMags; a_mag++) begin
-          for (int unsigned b_mag = 0; b_mag < NumMags; b_mag++) begin
-            row[b_mag] |= lut_i[side][a_mag*NumMags+b_mag] & {IndexW{row_hot[side][a_mag]}};
-          end
+        for (int unsigned pair = 0; pair < MagPairs; pair++) begin
+          side_entry[side] |= lut_i[side][pair] & {IndexW{pair_hot[pair]}};
         end
       end
-      entry = '0;
-      for (int unsigned b_mag = 0; b_mag < NumMags; b_mag++) begin
-        entry |= row[b_mag] & {IndexW{b_hot[b_mag]}};
-      end
     end
+
+    assign entry = half ? side_entry[1] : side_entry[0];
 
     assign sign = (op_g_i && b_sign) ^ entry[IndexW-1];
 
