@@ -139,6 +139,7 @@ module cb_core
   logic                                                             op_valid;
   logic                                                             op_g;
   logic          [               3:0]                               op_level;
+  logic          [       LogMaxN-2:0]                               level_hot;
   logic          [               3:0]                               op_chunk;
   logic          [          MaxL-1:0][     PeWidth-1:0]             op_psum;
   logic          [          MaxL-1:0]                               path_active;
@@ -478,6 +479,7 @@ module cb_core
       .op_valid_i   (op_valid),
       .op_g_i       (op_g),
       .op_level_i   (op_level),
+      .level_hot_i  (level_hot),
       .op_depth_i   (op_depth),
       .op_chunk_i   (op_chunk),
       .op_psum_i    (op_psum),
@@ -511,6 +513,7 @@ module cb_core
       .op_valid_o   (op_valid),
       .op_g_o       (op_g),
       .op_level_o   (op_level),
+      .level_hot_o  (level_hot),
       .op_depth_o   (op_depth),
       .op_chunk_o   (op_chunk),
       .op_psum_o    (op_psum),

@@ -55,6 +55,7 @@ module cb_dec
   logic op_valid;
   logic op_g;
   logic [3:0] op_level;
+  logic [LogMaxN-2:0] level_hot;
   logic [3:0] op_chunk;
   logic [MaxL-1:0][PeWidth-1:0] op_psum;
   logic [MaxL-1:0] path_active;
@@ -103,6 +104,7 @@ module cb_dec
       .op_valid_i   (op_valid),
       .op_g_i       (op_g),
       .op_level_i   (op_level),
+      .level_hot_i  (level_hot),
       .op_depth_i   (op_depth),
       .op_chunk_i   (op_chunk),
       .op_psum_i    (op_psum),
@@ -136,6 +138,7 @@ module cb_dec
       .op_valid_o   (op_valid),
       .op_g_o       (op_g),
       .op_level_o   (op_level),
+      .level_hot_o  (level_hot),
       .op_depth_o   (op_depth),
       .op_chunk_o   (op_chunk),
       .op_psum_o    (op_psum),

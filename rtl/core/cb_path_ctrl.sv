@@ -29,6 +29,7 @@ module cb_path_ctrl
     output logic                                                         op_valid_o,
     output logic                                                         op_g_o,
     output logic        [           3:0]                                 op_level_o,
+    output logic        [   LogMaxN-2:0]                                 level_hot_o,
     output logic        [    DepthW-1:0]                                 op_depth_o,
     output logic        [           3:0]                                 op_chunk_o,
     output logic        [      MaxL-1:0]                                 path_active_o,
@@ -185,6 +186,7 @@ module cb_path_ctrl
       .next_last_o      (next_last),
       .op_g_o           (op_g_o),
       .op_level_o       (op_level_o),
+      .level_hot_o      (level_hot_o),
       .op_depth_o       (op_depth_o),
       .op_chunk_o       (op_chunk_o),
       .op_last_chunk_o  (op_last_chunk),
@@ -594,15 +596,21 @@ module cb_path_ctrl
   // Finish the candidate sums in the sorter's first stage
   // The penalty groups of a leaf or repetition node join the base and delta in one adder
   // tree here, which keeps that fork step at 4 cycles with the penalty sums registered.
+  // The groups are added up before the sum flag gates them, so that the flag and its fan-out
+  // meet the sum at the last adder.
   always_comb begin
     for (int unsigned p = 0; p < MaxL; p++) begin
-      cand_metric_o[2*p]   = cand_base_q[2*p] + cand_delta_q[2*p];
-      cand_metric_o[2*p+1] = cand_base_q[2*p+1] + cand_delta_q[2*p+1];
+      logic [MetricW-1:0] zero_parts;
+      logic [MetricW-1:0] one_parts;
+      zero_parts = '0;
+      one_parts  = '0;
       for (int unsigned k = 0; k < PenParts; k++) begin
-        cand_metric_o[2*p] = cand_metric_o[2*p] + (take_sums_q ? MetricW'(part_zero_i[p][k]) : '0);
-        cand_metric_o[2*p+1] =
-            cand_metric_o[2*p+1] + (take_sums_q ? MetricW'(part_one_i[p][k]) : '0);
+        zero_parts = zero_parts + MetricW'(part_zero_i[p][k]);
+        one_parts  = one_parts + MetricW'(part_one_i[p][k]);
       end
+      cand_metric_o[2*p] = cand_base_q[2*p] + cand_delta_q[2*p] + (take_sums_q ? zero_parts : '0);
+      cand_metric_o[2*p+1] =
+          cand_base_q[2*p+1] + cand_delta_q[2*p+1] + (take_sums_q ? one_parts : '0);
     end
   end
   assign beta_o = beta_q;

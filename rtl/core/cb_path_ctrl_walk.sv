@@ -26,6 +26,7 @@ module cb_path_ctrl_walk
     output logic                                      next_last_o,
     output logic                                      op_g_o,
     output logic        [           3:0]              op_level_o,
+    output logic        [   LogMaxN-2:0]              level_hot_o,
     output logic        [    DepthW-1:0]              op_depth_o,
     output logic        [           3:0]              op_chunk_o,
     output logic                                      op_last_chunk_o,
@@ -50,7 +51,8 @@ module cb_path_ctrl_walk
 
   // Operation
   logic [3:0] op_level_d, op_level_q;
-  logic [DepthW-1:0] op_depth_q;
+  logic [LogMaxN-2:0] level_hot_q;
+  logic [ DepthW-1:0] op_depth_q;
   logic [3:0] op_chunk_d, op_chunk_q;
   logic op_g_d, op_g_q;
   logic res_node_q;
@@ -154,6 +156,7 @@ module cb_path_ctrl_walk
       node_idx_q <= '0;
       offset_q <= '0;
       op_level_q <= '0;
+      level_hot_q <= (LogMaxN - 1)'(1);
       op_depth_q <= '0;
       op_chunk_q <= '0;
       op_g_q <= 1'b0;
@@ -165,8 +168,13 @@ module cb_path_ctrl_walk
       beta_level_q <= '0;
     end else begin
       node_idx_q <= node_idx_d;
-      offset_q <= offset_d;
+      offset_q   <= offset_d;
       op_level_q <= op_level_d;
+      // Register the one-hot of the level as well, which selects the level of the index
+      // memory, so that the wide select tree starts at a register
+      for (int unsigned read_level = 0; read_level < LogMaxN - 1; read_level++) begin
+        level_hot_q[read_level] <= op_level_d == 4'(read_level);
+      end
       // Register the depth beside the level so that the PE table select decodes a register
       op_depth_q <= DepthW'(n_log2_i - op_level_d);
       op_chunk_q <= op_chunk_d;
@@ -189,6 +197,7 @@ module cb_path_ctrl_walk
   assign next_last_o = node_idx_next == num_nodes_i;
   assign op_g_o = op_g_q;
   assign op_level_o = op_level_q;
+  assign level_hot_o = level_hot_q;
   assign op_depth_o = op_depth_q;
   assign op_chunk_o = op_chunk_q;
   assign op_last_chunk_o = op_last_chunk;
@@ -202,6 +211,7 @@ module cb_path_ctrl_walk
   `CB_ASSERT(ctrl_level_below_root, issue_i |-> op_level_q < n_log2_i)
   `CB_ASSERT(ctrl_node_fits, issue_i |-> level <= op_level_q)
   `CB_ASSERT(ctrl_op_depth, issue_i |-> op_depth_q == DepthW'(n_log2_i - op_level_q))
+  `CB_ASSERT(ctrl_level_hot, level_hot_q == (LogMaxN - 1)'(1 << op_level_q))
   `CB_ASSERT(walk_one_control, $onehot0({start_i, issue_i, commit_i}))
   `CB_ASSERT(walk_commit_in_schedule, commit_i |-> node_idx_q < num_nodes_i)
 

@@ -23,6 +23,7 @@ module cb_pe
     input  logic                                                       op_valid_i,
     input  logic                                                       op_g_i,
     input  logic        [               3:0]                           op_level_i,
+    input  logic        [       LogMaxN-2:0]                           level_hot_i,
     input  logic        [        DepthW-1:0]                           op_depth_i,
     input  logic        [               3:0]                           op_chunk_i,
     input  logic        [          MaxL-1:0][ PeWidth-1:0]             op_psum_i,
@@ -121,6 +122,7 @@ module cb_pe
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .level_i      (op_level_i),
+      .level_hot_i  (level_hot_i),
       .chunk_i      (op_chunk_i),
       .rd_check_i   (mem_check),
       .chan_sel_i   (from_chan),
@@ -153,6 +155,8 @@ module cb_pe
 
   `CB_ASSERT(NoOpWithFork, !(op_valid_i && fork_valid_i))
   `CB_ASSERT(OpLevelBelowN, op_valid_i |-> (op_level_i < n_log2_i))
+  `CB_ASSERT(LevelHotMatchesLevel,
+             op_valid_i |-> (level_hot_i == (LogMaxN - 1)'(32'd1 << op_level_i)))
   `CB_ASSERT(OpDepthMatchesLevel, op_valid_i |-> (op_depth_i == DepthW'(n_log2_i - op_level_i)))
   `CB_ASSERT(CodeSizeInRange, op_valid_i |-> ((n_log2_i >= 4'd5) && (n_log2_i <= 4'(LogMaxN))))
   `CB_ASSERT(

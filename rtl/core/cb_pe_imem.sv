@@ -9,6 +9,7 @@ module cb_pe_imem
     input  logic                                         rst_ni,
     // operation level, read one level up and written in place
     input  logic [        3:0]                           level_i,
+    input  logic [LogMaxN-2:0]                           level_hot_i,
     input  logic [        3:0]                           chunk_i,
     input  logic [   MaxL-1:0]                           rd_check_i,
     input  logic                                         chan_sel_i,
@@ -43,7 +44,7 @@ module cb_pe_imem
 
   // Decode levels
   for (genvar level = 1; level <= NumLevels; level++) begin : g_sel
-    assign rd_sel[level-1] = (level_i == 4'(level - 1));
+    assign rd_sel[level-1] = level_hot_i[level-1];
     assign wr_sel[level-1] = (level_i == 4'(level));
   end
 

@@ -11,30 +11,34 @@ module cb_pe_tb;
   typedef logic [PeWidth-1:0][IndexW-1:0] row_t;
 
   // DUT ports
-  logic                                        clk;
-  logic                                        rst_n;
-  logic                                        chan_we;
-  logic [               3:0]                   chan_row;
-  row_t                                        chan_data;
-  logic                                        tcopy_we;
-  logic [               5:0]                   tcopy_row;
-  logic [             127:0]                   tcopy_data;
-  logic                                        swap;
-  metric_tbl_t [NumDepths-1:0] metric_tbl;
-  term_thr_t [NumCodeClasses-1:0] term_thr;
-  logic [               3:0]                   n_log2;
-  logic                                        op_valid;
-  logic                                        op_g;
-  logic [               3:0]                   op_level;
-  logic [DepthW-1:0] op_depth;
-  logic [               3:0]                   op_chunk;
-  logic [          MaxL-1:0][     PeWidth-1:0] op_psum;
-  logic [          MaxL-1:0]                   path_active;
-  logic                                        res_valid;
-  row_t [          MaxL-1:0]                   res;
-  logic                                        ptr_reset;
-  logic                                        fork_valid;
-  logic [          MaxL-1:0][    PathIdxW-1:0] fork_parent;
+  logic                                           clk;
+  logic                                           rst_n;
+  logic                                           chan_we;
+  logic        [               3:0]               chan_row;
+  row_t                                           chan_data;
+  logic                                           tcopy_we;
+  logic        [               5:0]               tcopy_row;
+  logic        [             127:0]               tcopy_data;
+  logic                                           swap;
+  metric_tbl_t [     NumDepths-1:0]               metric_tbl;
+  term_thr_t   [NumCodeClasses-1:0]               term_thr;
+  logic        [               3:0]               n_log2;
+  logic                                           op_valid;
+  logic                                           op_g;
+  logic        [               3:0]               op_level;
+  logic        [        DepthW-1:0]               op_depth;
+  logic        [               3:0]               op_chunk;
+  logic        [          MaxL-1:0][ PeWidth-1:0] op_psum;
+  logic        [          MaxL-1:0]               path_active;
+  logic                                           res_valid;
+  row_t        [          MaxL-1:0]               res;
+  logic                                           ptr_reset;
+  logic                                           fork_valid;
+  logic        [          MaxL-1:0][PathIdxW-1:0] fork_parent;
+  logic        [       LogMaxN-2:0]               level_hot;
+
+  // Decode the level as the sequencer registers it
+  assign level_hot = (LogMaxN - 1)'(32'd1 << op_level);
 
   cb_pe u_dut (
       .clk_i        (clk),
@@ -52,6 +56,7 @@ module cb_pe_tb;
       .op_valid_i   (op_valid),
       .op_g_i       (op_g),
       .op_level_i   (op_level),
+      .level_hot_i  (level_hot),
       .op_depth_i   (op_depth),
       .op_chunk_i   (op_chunk),
       .op_psum_i    (op_psum),
@@ -180,8 +185,8 @@ module cb_pe_tb;
         for (int unsigned m = 0; m < MetricEntries; m++) begin
           int unsigned want = image_field(ref_half, tail + 48 * (d - 1) + 6 * m, 6);
           if (metric_tbl[d-1][m] !== MetricEntryW'(want)) begin
-            fail($sformatf("metric entry M_%0d[%0d] is %0d, expected %0d", d, m,
-                           metric_tbl[d-1][m], want));
+            fail($sformatf(
+                 "metric entry M_%0d[%0d] is %0d, expected %0d", d, m, metric_tbl[d-1][m], want));
           end
         end
       end
@@ -189,8 +194,8 @@ module cb_pe_tb;
         for (int unsigned k = 1; k <= NumCheckpoints; k++) begin
           int unsigned want = image_field(ref_half, tail + 432 + 48 * c + 16 * (k - 1), 16);
           if (term_thr[c][k-1] !== MetricW'(want)) begin
-            fail($sformatf("threshold C[%0d][%0d] is %h, expected %h", c, k, term_thr[c][k-1],
-                           want));
+            fail($sformatf("threshold C[%0d][%0d] is %h, expected %h", c, k, term_thr[c][k-1], want
+                 ));
           end
         end
       end
@@ -221,8 +226,8 @@ module cb_pe_tb;
           a = ref_mem[ref_ptr[path][parent]][parent][index_a];
           b = ref_mem[ref_ptr[path][parent]][parent][index_b];
         end
-        expected[path][i] = expect_pe(ref_half, next_g, code_log2 - next_level, a, b,
-                                      next_psum[path][i]);
+        expected[path][i] =
+            expect_pe(ref_half, next_g, code_log2 - next_level, a, b, next_psum[path][i]);
       end
     end
     for (int unsigned path = 0; path < num_active; path++) begin
