@@ -29,13 +29,13 @@ module cb_plan_tree
   logic [NodeIdxW-1:0] node_addr_q;
   node_t node_q;
   logic [MaxN-1:0][3:0] start_level_d, start_level_q;
+  node_class_e [MaxN-1:0] start_class_d, start_class_q;
 
   logic [PosW-1:0] code_size;
   logic [NumLevels-1:0][MaxN-1:0] rate0_at;
   logic [NumLevels-1:0][MaxN-1:0] rate1_at;
   logic [NumLevels-1:0][MaxN-1:0] rep_at;
   logic [NumLevels-1:0][MaxN-1:0] spc_at;
-  node_class_e [MaxN-1:0] start_class;
   logic [LogMaxN-1:0] position;
   logic [3:0] level;
   node_class_e node_class;
@@ -97,37 +97,39 @@ module cb_plan_tree
   always_comb begin
     for (int unsigned pos = 0; pos < MaxN; pos++) begin
       start_level_d[pos] = '0;
-      start_class[pos]   = rate0_at[0][pos] ? NODE_RATE0 : NODE_LEAF;
+      start_class_d[pos] = rate0_at[0][pos] ? NODE_RATE0 : NODE_LEAF;
       for (int unsigned lvl = 1; lvl < NumLevels; lvl++) begin
         if (pos % (1 << lvl) == 0 && 4'(lvl) <= n_log2_i) begin
           if (rate0_at[lvl][pos>>lvl]) begin
             start_level_d[pos] = 4'(lvl);
-            start_class[pos]   = NODE_RATE0;
+            start_class_d[pos] = NODE_RATE0;
           end else if (rate1_at[lvl][pos>>lvl]) begin
             start_level_d[pos] = 4'(lvl);
-            start_class[pos]   = NODE_RATE1;
+            start_class_d[pos] = NODE_RATE1;
           end else if (rep_at[lvl][pos>>lvl]) begin
             start_level_d[pos] = 4'(lvl);
-            start_class[pos]   = NODE_REP;
+            start_class_d[pos] = NODE_REP;
           end else if (spc_at[lvl][pos>>lvl]) begin
             start_level_d[pos] = 4'(lvl);
-            start_class[pos]   = NODE_SPC;
+            start_class_d[pos] = NODE_SPC;
           end
         end
       end
     end
   end
 
-  // Register the node sizes while the mask is still. This keeps the pattern matches out
-  // of the walk loop, which then only selects a size and adds it to the offset.
+  // Register the node sizes and classes while the mask is still. This keeps the pattern
+  // matches and the code size out of the walk loop, which then only selects a node and
+  // adds its size to the offset.
   always_ff @(posedge clk_i) begin
     start_level_q <= start_level_d;
+    start_class_q <= start_class_d;
   end
 
   // Look up the node at the current offset
   assign position = offset_q[LogMaxN-1:0];
   assign level = start_level_q[position];
-  assign node_class = start_class[position];
+  assign node_class = start_class_q[position];
 
   // Mark the node that reaches leaf cN/4, the later mark when it reaches two. The offset is
   // aligned to the node size, so a node covers leaf x exactly when x and the offset agree
