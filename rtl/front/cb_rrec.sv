@@ -47,6 +47,7 @@ module cb_rrec
   localparam int unsigned LastBeatLlrs = LlrsPerUnit - LastBeat * LlrsPerBeat;
   localparam int unsigned MinLog2N = 5;
   localparam int unsigned ReadRows = (MaxN / PeWidth) * 2 - 1;
+  localparam int unsigned MaxReadRows = MaxN / PeWidth;
   localparam int unsigned SubBlocks = 32;
   localparam logic signed [RecW-1:0] ShortenedValue = RecW'(511);
   localparam int unsigned OwedW = 3;
@@ -82,63 +83,66 @@ module cb_rrec
   localparam source_table_t SourceTable = build_source_table();
 
   // Pair parameters
-  logic                                              slot_q;
-  logic     [    UnitW-1:0]                          first_unit_q;
-  logic     [          2:0]                          al_log2_q;
-  logic     [          3:0]                          n_log2_q;
-  rm_mode_e                                          rm_mode_q;
-  logic     [  AlUnitW-1:0]                          last_unit;
-  logic     [StoreRowW-1:0]                          row_mask;
+  logic                                                slot_q;
+  logic     [      UnitW-1:0]                          first_unit_q;
+  logic     [            2:0]                          al_log2_q;
+  logic     [            3:0]                          n_log2_q;
+  rm_mode_e                                            rm_mode_q;
+  logic     [    AlUnitW-1:0]                          last_unit;
+  logic     [  StoreRowW-1:0]                          row_mask;
 
   // Requests and responses
-  logic                                              req_active_q;
-  logic     [  AlUnitW-1:0]                          req_unit_q;
-  logic     [          2:0]                          req_beat_q;
-  logic                                              resp_active_q;
-  logic     [  AlUnitW-1:0]                          resp_unit_q;
-  logic     [          2:0]                          resp_beat_q;
-  logic     [     PosW-1:0]                          resp_pos_q;
-  logic                                              resp_last;
-  logic     [      LaneW:0]                          resp_count;
-  logic     [     PosW-1:0]                          start_pos;
-  logic                                              resp_take;
-  logic     [    OwedW-1:0]                          owed_q;
-  logic                                              gather_open_q;
-  logic                                              kill_done_q;
-  logic                                              kill_drained;
+  logic                                                req_active_q;
+  logic     [    AlUnitW-1:0]                          req_unit_q;
+  logic     [            2:0]                          req_beat_q;
+  logic                                                resp_active_q;
+  logic     [    AlUnitW-1:0]                          resp_unit_q;
+  logic     [            2:0]                          resp_beat_q;
+  logic     [       PosW-1:0]                          resp_pos_q;
+  logic                                                resp_last;
+  logic     [        LaneW:0]                          resp_count;
+  logic     [       PosW-1:0]                          start_pos;
+  logic                                                resp_take;
+  logic     [      OwedW-1:0]                          owed_q;
+  logic                                                gather_open_q;
+  logic                                                kill_done_q;
+  logic                                                kill_drained;
 
   // Accumulate stage
-  logic                                              acc_valid_q;
-  logic                                              acc_last_q;
-  logic     [    Lanes-1:0][          7:0]           acc_llr_q;
-  logic     [    Lanes-1:0]                          acc_we_q;
-  logic     [    Lanes-1:0][StoreRowW-1:0]           acc_row_q;
-  logic     [    Lanes-1:0][    LaneW-1:0]           acc_offset_q;
-  logic     [    Lanes-1:0]                          lane_we;
-  logic     [    Lanes-1:0][StoreRowW-1:0]           lane_row;
-  logic     [    Lanes-1:0][    LaneW-1:0]           lane_offset;
-  logic     [    LaneW-1:0]                          first_lane;
-  logic     [StoreRowW-1:0]                          first_row;
-  logic     [StoreRowW-1:0]                          next_row;
+  logic                                                acc_valid_q;
+  logic                                                acc_last_q;
+  logic     [      Lanes-1:0][          7:0]           acc_llr_q;
+  logic     [      Lanes-1:0]                          acc_we_q;
+  logic     [      Lanes-1:0][StoreRowW-1:0]           acc_row_q;
+  logic     [      Lanes-1:0][    LaneW-1:0]           acc_offset_q;
+  logic     [      Lanes-1:0]                          lane_we;
+  logic     [      Lanes-1:0][StoreRowW-1:0]           lane_row;
+  logic     [      Lanes-1:0][    LaneW-1:0]           lane_offset;
+  logic     [      LaneW-1:0]                          first_lane;
+  logic     [  StoreRowW-1:0]                          first_row;
+  logic     [  StoreRowW-1:0]                          next_row;
 
   // Write stage
-  logic                                              wr_valid_q;
-  logic                                              wr_last_q;
-  logic     [    Lanes-1:0]                          wr_we_q;
-  logic     [    Lanes-1:0][StoreRowW-1:0]           wr_row_q;
-  logic     [    Lanes-1:0][     RecW-1:0]           wr_old_q;
-  logic     [    Lanes-1:0][          7:0]           wr_llr_q;
+  logic                                                wr_valid_q;
+  logic                                                wr_last_q;
+  logic     [      Lanes-1:0]                          wr_we_q;
+  logic     [      Lanes-1:0][StoreRowW-1:0]           wr_row_q;
+  logic     [      Lanes-1:0][     RecW-1:0]           wr_old_q;
+  logic     [      Lanes-1:0][          7:0]           wr_llr_q;
 
   // Store
-  logic     [StoreRows-1:0][    Lanes-1:0][RecW-1:0] value_q;
-  logic     [StoreRows-1:0][    Lanes-1:0]           written_q;
-  logic                                              stored_q;
+  logic     [  StoreRows-1:0][    Lanes-1:0][RecW-1:0] value_q;
+  logic     [  StoreRows-1:0][    Lanes-1:0]           written_q;
+  logic                                                stored_q;
 
   // Readout
-  logic     [     MaxN-1:0][     RecW-1:0]           entry_value;
-  logic     [  PeWidth-1:0][     RecW-1:0]           read_data;
-  logic     [  PeWidth-1:0][     RecW-1:0]           rd_data_q;
-  logic                                              rd_valid_q;
+  logic     [       MaxN-1:0][     RecW-1:0]           entry_value;
+  logic     [    PeWidth-1:0][     RecW-1:0]           read_data;
+  logic     [    PeWidth-1:0][     RecW-1:0]           rd_data_q;
+  logic                                                rd_valid_q;
+
+  // Rows of the present code size
+  logic     [MaxReadRows-1:0][  PeWidth-1:0][RecW-1:0] size_rows;
 
   // Latch the pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,18 +392,22 @@ module cb_rrec
   end
 
   // Read one d row
+  // The code size holds still for the whole read, so the rows of that size are picked
+  // first, and the row number, which changes every cycle, drives only the last select.
   always_comb begin
-    read_data = '0;
+    size_rows = '0;
     for (int unsigned log2 = MinLog2N; log2 <= LogMaxN; log2++) begin
       for (int unsigned row = 0; row < (1 << (log2 - MinLog2N)); row++) begin
-        if ((n_log2_q == 4'(log2)) && (rd_row_i == 4'(row))) begin
+        if (n_log2_q == 4'(log2)) begin
           for (int unsigned i = 0; i < PeWidth; i++) begin
-            read_data[i] = entry_value[SourceTable[(1<<(log2-MinLog2N))-1+row][i]];
+            size_rows[row][i] = entry_value[SourceTable[(1<<(log2-MinLog2N))-1+row][i]];
           end
         end
       end
     end
   end
+
+  assign read_data = size_rows[rd_row_i];
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
