@@ -93,6 +93,7 @@ module cb_out
   logic [BufferDepth-1:0] last_ahead;
   logic [CountW-1:0] to_job_end;
   logic job_end_buffered;
+  logic [CountW-1:0] room_size;
   logic [CountW-1:0] burst_size;
   logic start;
   logic aw_fire;
@@ -198,11 +199,13 @@ module cb_out
 
   // Size the next burst. A partial burst goes out when no record is offered,
   // or at the end of a job, so that the job-done event is never held back.
+  // The job end is taken last because it comes from the read pointer through the record
+  // rotation, and the other limits are registers.
   always_comb begin
-    burst_size = min_count(count_q, to_job_end);
-    burst_size = min_count(burst_size, space_q);
-    burst_size = min_count(burst_size, ring_room_q);
-    burst_size = min_count(burst_size, page_room_q);
+    room_size  = min_count(count_q, space_q);
+    room_size  = min_count(room_size, ring_room_q);
+    room_size  = min_count(room_size, page_room_q);
+    burst_size = min_count(room_size, to_job_end);
   end
 
   assign start = (state_q == OUT_IDLE) && !settle_q && !stop_i && (burst_size != '0)
