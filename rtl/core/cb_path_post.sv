@@ -71,7 +71,10 @@ module cb_path_post
   logic early_stop_d, early_stop_q;
   logic [MetricW-1:0] stop_metric_d, stop_metric_q;
   logic [MaxL-1:0][PeWidth-1:0] info_bits;
-  logic [7:0] next_base;
+  logic [7:0] walk_base;
+  logic [7:0] early_base;
+  logic take_commit;
+  logic [NumBlocks-1:0] block_hot;
   logic [7:0] window_base_d, window_base_q;
   info_t [Lanes-1:0] lane_info_d, lane_info_q;
   logic [KW-1:0] k_q;
@@ -158,17 +161,28 @@ module cb_path_post
   // The lookup is registered because the block select and the CRC update behind it do not
   // fit one clock. This relies on the info map changing only at a plan swap, while the path
   // unit is idle.
-  assign next_base = commit_i ? commit_base_i : base_q;
-  assign window_base_d = (post_d == PostBits) ? next_base + 8'({window_d, LaneLog'(0)}) :
-      8'({read_seg_next_i, LaneLog'(0)});
+  // The commit comes late from the node fields, so the base of every other case is
+  // decoded first and the commit only picks between two decoded blocks. A commit comes
+  // only while the walk is idle (post_commit_when_idle), and its window starts at 0.
+  assign walk_base = base_q + 8'({window_q + 1'b1, LaneLog'(0)});
+  assign early_base = (post_q == PostBits && !clear_i &&
+                       {window_q + 1'b1, LaneLog'(0)} < (WindowW + LaneLog)'(count_q)) ?
+      walk_base : 8'({read_seg_next_i, LaneLog'(0)});
+  assign take_commit = post_q == PostIdle && commit_i && commit_count_i != '0 && !clear_i;
+  assign window_base_d = take_commit ? commit_base_i : early_base;
 
   always_comb begin
-    logic [7:0] block;
-    block = window_base_d >> LaneLog;
+    for (int unsigned b = 0; b < NumBlocks; b++) begin
+      block_hot[b] = take_commit ? (commit_base_i >> LaneLog) == 8'(b) :
+          (early_base >> LaneLog) == 8'(b);
+    end
+  end
+
+  always_comb begin
     for (int unsigned q = 0; q < 2 * Lanes; q++) begin
       block_info[q] = '0;
       for (int unsigned b = 0; b < NumBlocks; b++) begin
-        if (block == 8'(b) && b * Lanes + q < MaxK) begin
+        if (block_hot[b] && b * Lanes + q < MaxK) begin
           block_info[q] = info_i[b*Lanes+q];
         end
       end
