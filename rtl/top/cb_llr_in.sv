@@ -342,6 +342,15 @@ module cb_llr_in
     end
 
     if (claim_insert) begin
+      // Start again from the registered list. A claim never meets a fill start
+      // (NoFillStartAtClaim), so this is the same list, and the stream handshake stays off
+      // the compares and shifts of the insert.
+      owed_valid_d = owed_clear_i ? '0 : owed_valid_q;
+      owed_tag_d   = owed_tag_q;
+      owed_count_d = owed_count_q;
+      owed_later_d = owed_later_q;
+      owed_pos_d   = owed_pos_q;
+
       if (&owed_valid_d) begin
         // Forget the evicted claim as if its job had never been posted. The claims
         // on its tag that were placed behind it no longer wait for its fill, which
