@@ -1284,6 +1284,8 @@
       "deadline_stall": test_deadline_stall();
       "deadline_drain": test_deadline_drain();
       "claim_order": test_claim_order();
+      "live_tags": test_live_tags();
+      "ring_page": test_ring_page();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
