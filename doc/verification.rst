@@ -135,6 +135,10 @@ Top-level testbench
      - ordered fill claims with earlier and later claims on one tag aborted, fills arriving late and after those of later jobs, a claim aborted with its fill in a slot or streaming in, and an orphan fill
    * - ``deadline_stall``, ``deadline_drain``
      - deadlines expiring while records wait for the write channel or for a write response, with the reorder buffer full, with one core offline, draining or waking
+   * - ``live_tags``
+     - one-pair jobs posted behind held write responses until the queue stays full, so that every job tag that the block can hold is live, a new tag refused on the full queue (result 2), and after one response every tag still live refused (result 4) and the freed tag accepted again
+   * - ``ring_page``
+     - a ring of 16 records with a 4 KB boundary at slot 8, where the host frees the ring with the writer stalled 7 down to 1 records below the boundary and eight records ready, so that each next burst must end at the boundary
 
 For a job with a deadline or an abort, each record must equal the model's, or be aborted with the model's pair identity, A' and generation and the fixed fields that the interface specification gives, or be skipped with those fixed fields. Skipped records must close their job. Every other job must match the model exactly. ``IRQ_STATUS.ABORTED`` must be set exactly when an aborted or skipped record was written since it was cleared. The deadline tests add three checks for a job with a deadline of D cycles. A decoded record that was not aborted must report at most D decoder cycles, an aborted one at most D + 32, and no record whose burst address was accepted less than D cycles after the doorbell may be aborted or skipped.
 
@@ -153,11 +157,11 @@ The tests run in the following sets. CI runs the two small-build sets and the la
      - in ``make ci``
    * - ``top-test``, ``top-cov-a``, ``top-cov-b``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 27 and 22 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 28 and 23 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
      - under Verilator
    * - ``top-large-test``, ``top-cov-large``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks`` (``TOP_TESTS_LARGE``)
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks``, ``live_tags``, ``ring_page`` (``TOP_TESTS_LARGE``)
      - under Verilator
    * - ``top-abort-test``
      - small
