@@ -384,7 +384,7 @@ The cover points of the test plan are the cover properties of the RTL in the tab
      - every live job tag in use
      - missed
 
-In the ``.ci/run`` above, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test keeps every live job tag in use at once.
+In the ``.ci/run`` above, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test kept every live job tag in use at once. ``live_tags`` was added to the small and large CI sets for it. Run alone at seed 1 in the coverage builds of ``top-cov-a`` and ``top-cov-large``, it hit ``Full`` in 4,997 cycles in the small build and 7,295 in the large one. The table gives the status of that ``.ci/run``.
 
 Random initial state
 --------------------
