@@ -219,7 +219,7 @@ Every unit except the clock gate carries concurrent assertions written with the 
    * - ``AwNotWhenStopped``, ``ArNotWhenStopped``, ``FillNotWhenStopped``
      - No record burst, table read burst or fill starts while ``CTRL.STOP`` is set.
 
-``make top-planted`` shows that the checks can fail. It applies each deliberate test bug of ``dv/tests/cases/top/planted.tsv`` to a copy of the RTL in ``build/toptb/planted``, runs the named tests of the small build on the copy, and counts the bug as caught when the run fails and its log holds the row's message. The target fails on a bug that is not caught. The bugs are one-line changes: a burst length one beat longer than the data sent (``WLastOnLastBeat``), ``awready`` and ``tready`` raised in reset (``NoReadyInReset``), a write response held after it was taken (``AxilBAfterWrite``), an unknown ``irq_o`` (``IrqKnown``), a write strobe cleared (``WStrobeFull``), a burst address moved to 32 bytes below a 4 KB boundary (``AwInPage``), a record burst started under ``STOP`` (``AwNotWhenStopped``), a read address offered during the read burst (``ArOneOutstanding``) a read address that moves while it waits (``ArHeld``), and the 4 KB term dropped from the burst size of ``cb_out``, which ``ring_page`` must catch through the host memory's 4 KB check (``crosses 4 KB``). At seed 1 the first ten were caught, and the target took about three minutes. The 4 KB row was run alone at seed 1 (``planted.py --ids page_limit_dropped``) and was caught in 27 s, with a crossing burst reported in each of the seven steps. It is not part of ``make ci``. The burst length bug was also run by hand in a Verilator build of the small testbench with ``smoke``, and ``WLastOnLastBeat`` fired there too.
+``make top-planted`` shows that the checks can fail. It applies each deliberate test bug of ``dv/tests/cases/top/planted.tsv`` to a copy of the RTL in ``build/toptb/planted``, runs the named tests of the small build on the copy, and counts the bug as caught when the run fails and its log holds the row's message. The target fails on a bug that is not caught. The bugs are one-line changes: a burst length one beat longer than the data sent (``WLastOnLastBeat``), ``awready`` and ``tready`` raised in reset (``NoReadyInReset``), a write response held after it was taken (``AxilBAfterWrite``), an unknown ``irq_o`` (``IrqKnown``), a write strobe cleared (``WStrobeFull``), a burst address moved to 32 bytes below a 4 KB boundary (``AwInPage``), a record burst started under ``STOP`` (``AwNotWhenStopped``), a read address offered during the read burst (``ArOneOutstanding``) a read address that moves while it waits (``ArHeld``), and the 4 KB term dropped from the burst size of ``cb_out``, which ``ring_page`` must catch through the host memory's 4 KB check (``crosses 4 KB``). At seed 1 all eleven are caught, and the target took three and a half minutes. The 4 KB row reported a crossing burst in each of the seven steps of ``ring_page``. It is not part of ``make ci``. The burst length bug was also run by hand in a Verilator build of the small testbench with ``smoke``, and ``WLastOnLastBeat`` fired there too.
 
 Dropping the 4 KB limit from the burst size in ``cb_out`` (row ``page_limit_dropped``) is caught by ``ring_page`` and by ``test-cb-out`` (``NoPageCross`` and the testbench's own 4 KB check), each run once on the same copy at seed 1. The older tests ``ring`` and ``doorbell`` miss it at seed 1, because none of their bursts reaches a 4 KB boundary with more records ready than fit below it.
 
