@@ -36,27 +36,56 @@ $(NETLIST_GATE_LIST): netlist-gate-list
 	  || { echo "error: common/cb_clock_gate.sv is not listed in $(RTL_ROOT)/cb.f" >&2; exit 1; }
 	@mv $@.tmp $@
 
-# Top-level tests on the synthesized netlist
+# Top-level tests on the synthesized netlist of one build. The large build runs smoke
+# alone, because its netlist is four times the size of the small one.
+NETLIST_SIM_BUILDS ?= small large
 NETLIST_SIM_BUILD ?= small
-NETLIST_SIM_TESTS ?= smoke,dci
+NETLIST_SIM_TESTS_small ?= smoke,dci
+NETLIST_SIM_TESTS_large ?= smoke
+NETLIST_SIM_TESTS ?= $(NETLIST_SIM_TESTS_$(NETLIST_SIM_BUILD))
 NETLIST_SYN_THREADS ?= 2
-NETLIST_SYNTH := $(BUILD_DIR)/synth/cb_top_$(NETLIST_SIM_BUILD)/cb_top.v
 NETLIST_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_netlist.v
 netlist_comma := ,
 NETLIST_LOG := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_$(subst $(netlist_comma),_,$(NETLIST_SIM_TESTS)).log
 NETLIST_SOURCES := rtl/cb.f $(wildcard rtl/*/*.sv rtl/include/*.svh) $(SDC) tools/synth.tcl
 
+# Folder of a synthesis run of the build made elsewhere, holding cb_top.v
+# (NETLIST_FROM_large=../other/build/synth/cb_top_large). Empty synthesizes here.
+NETLIST_FROM_small ?=
+NETLIST_FROM_large ?=
+NETLIST_FROM ?= $(NETLIST_FROM_$(NETLIST_SIM_BUILD))
+
+ifeq ($(strip $(NETLIST_FROM)),)
+NETLIST_SYNTH := $(BUILD_DIR)/synth/cb_top_$(NETLIST_SIM_BUILD)/cb_top.v
+NETLIST_RENAME :=
+
 # Synthesize again only when the RTL, constraints or script changed
 $(NETLIST_SYNTH): $(NETLIST_SOURCES)
 	$(MAKE) --no-print-directory synth TOP=cb_top SYNTH_BUILD=$(NETLIST_SIM_BUILD) \
 	  SYN_THREADS=$(NETLIST_SYN_THREADS)
+else
+NETLIST_SYNTH := $(NETLIST_FROM)/cb_top.v
 
-# Rename the netlist module, so that the shell in this folder can take the name cb_top
-$(NETLIST_MODULE): $(NETLIST_SYNTH)
+# A given netlist is taken as it is, so its copy is written on every run. Whether it was
+# synthesized from the present RTL is for the caller to know.
+NETLIST_RENAME := netlist-rename
+.PHONY: netlist-rename
+$(NETLIST_SYNTH):
+	@echo "error: no netlist $@" >&2; exit 1
+endif
+
+# Rename the netlist module, so that the shell in this folder can take the name cb_top, and
+# check the build by its core clock gates, one a core
+NETLIST_CORES := $(patsubst NUM_CORES=%,%,$(filter NUM_CORES=%,$(PARAMS_$(NETLIST_SIM_BUILD))))
+
+$(NETLIST_MODULE): $(NETLIST_SYNTH) $(NETLIST_RENAME)
 	@mkdir -p $(@D)
 	@echo "netlist: renaming the top module of $<"
 	@sed -E '0,/^module cb_top\(/s//module cb_top_netlist(/' $< > $@.tmp
 	@grep -q '^module cb_top_netlist(' $@.tmp || { echo "error: no module cb_top in $<" >&2; exit 1; }
+	@gates=$$(grep -cE '^ +$(CLOCK_GATE_CELL) +\\g_core\[[0-9]+\][.]u_core[.]u_clock_gate[.]' $@.tmp); \
+	test "$$gates" = "$(NETLIST_CORES)" || { echo "error: $< has $$gates core clock gates, \
+	  the $(NETLIST_SIM_BUILD) build has $(NETLIST_CORES) cores" >&2; exit 1; }
 	@mv $@.tmp $@
 
 # Run top-level tests on a netlist and summarize: netlist, log, tests, extra plusargs. Each
@@ -74,9 +103,21 @@ define netlist_run
 	awk -v start=$$start -v status=$$status -v tests=$$tests -f $(NETLIST_DIR)/netlist_summary.awk $(2)
 endef
 
-.PHONY: netlist-sim netlist-sim-fault
+.PHONY: netlist-sim netlist-sim-build netlist-sim-fault
 
-netlist-sim: $(NETLIST_MODULE) top-images
+# Each build in turn, so that two netlists never share the machine, and every build even
+# after one has failed
+netlist-sim:
+	@status=0; failed=""; \
+	for build in $(NETLIST_SIM_BUILDS); do \
+	  echo "netlist: $$build build"; \
+	  $(MAKE) --no-print-directory netlist-sim-build NETLIST_SIM_BUILD=$$build \
+	    || { status=1; failed="$$failed $$build"; }; \
+	done; \
+	if [ $$status != 0 ]; then echo "netlist: FAIL on the$$failed build" >&2; exit 1; fi; \
+	echo "netlist: every build passed ($(NETLIST_SIM_BUILDS))"
+
+netlist-sim-build: $(NETLIST_MODULE) top-images
 	@echo "netlist: $(NETLIST_SIM_TESTS) on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
 	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_LOG),$(NETLIST_SIM_TESTS),)
 
