@@ -163,7 +163,7 @@ Registers are 32 bits wide at 4-byte aligned addresses. A register is written as
      - ``ID``
      - RO
      - 0xCB5C0100
-     - [31:16] block identifier 0xCB5C, [15:8] version 1
+     - [31:16] block identifier 0xCB5C, [15:8] major version 1, [7:0] minor version 0 (release 1.0)
    * - 0x0004
      - ``BUILD``
      - RO

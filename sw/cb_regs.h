@@ -45,8 +45,11 @@
 #define CB_RNTI(r)          (0x1020u + 4u * (r))
 #define CB_CAND(c)          (0x1400u + 4u * (c))
 
-/* Identification */
+/* Identification, release 1.0 */
 #define CB_ID_VALUE         0xCB5C0100u
+#define CB_ID_BLOCK(v)      (((v) >> 16) & 0xFFFFu)
+#define CB_ID_MAJOR(v)      (((v) >> 8) & 0xFFu)
+#define CB_ID_MINOR(v)      ((v) & 0xFFu)
 #define CB_BUILD_CORES(v)   ((v) & 0xFu)
 #define CB_BUILD_SLOT_UNITS(v) (((v) >> 8) & 0xFFu)
 #define CB_BUILD_ROB(v)     (((v) >> 16) & 0x1Fu)

@@ -204,6 +204,11 @@ int main(int argc, char **argv)
 
   /* Register fields */
   printf("cb_regs_check: register fields\n");
+  check(CB_ID_BLOCK(CB_ID_VALUE) == 0xCB5Cu && CB_ID_MAJOR(CB_ID_VALUE) == 1u && CB_ID_MINOR(CB_ID_VALUE) == 0u,
+        "ID is not block 0xCB5C, version 1.0");
+  check(CB_ID_BLOCK(0x12345678u) == 0x1234u && CB_ID_MAJOR(0x12345678u) == 0x56u &&
+            CB_ID_MINOR(0x12345678u) == 0x78u,
+        "ID fields");
   check(popcount(CB_ERR_OVERFLOW | CB_ERR_PARTIAL_UNIT | CB_ERR_ORPHAN | CB_ERR_TABLE_READ |
                  CB_ERR_TABLE_CRC | CB_ERR_REFUSED_FULL | CB_ERR_REFUSED_HDR | CB_ERR_WRITE_RESP |
                  CB_ERR_REFUSED_STAGING | CB_ERR_REFUSED_TAG | CB_ERR_REFUSED_OWED) == 11u &&

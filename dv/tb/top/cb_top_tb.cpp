@@ -11,6 +11,7 @@
 #include "svdpi.h"
 
 #include "../../model/cbm/cbm.h"
+#include "../../../sw/cb_regs.h"
 
 namespace {
 
@@ -499,5 +500,8 @@ int tb_pair_stopped(int job_index, int pair, int generation) {
   const uint8_t *image = state.images.data() + set * CBM_IMAGE_BYTES + 16 * kStopBeat;
   return (image[bit / 8] >> (bit % 8)) & 1;
 }
+
+// Identification word as the register header gives it
+int tb_id_value() { return static_cast<int>(CB_ID_VALUE); }
 
 }  // extern "C"

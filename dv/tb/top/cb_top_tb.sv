@@ -121,6 +121,7 @@ module cb_top_tb #(
   import "DPI-C" function int tb_expect(input int job, input int pair, input int generation,
                                         output bit [255:0] record);
   import "DPI-C" function void tb_model_reset();
+  import "DPI-C" function int tb_id_value();
 
   // Clock and resets
   logic clk = 1'b0;

@@ -665,7 +665,7 @@
     axil_stall = saved_stall;
     stream_gap = saved_gap;
     while (read_lock || write_lock) @(posedge clk);
-    if (resp_read != Okay || data != 32'hCB5C_0100)
+    if (resp_read != Okay || data != 32'(tb_id_value()))
       fail($sformatf("first-cycle read of ID: response %0d data %h", resp_read, data));
     if (resp_write != Okay) fail($sformatf("first-cycle write: response %0d", resp_write));
     reg_check(RegRingThresh, 32'd5, 32'hFFFF);
@@ -963,7 +963,7 @@
     host_enable = 0;
     reset_all();
     wait_synchronizer();
-    reg_check(RegId, 32'hCB5C_0100);
+    reg_check(RegId, 32'(tb_id_value()));
     reg_check(RegBuild, 32'(NUM_CORES) | (32'(SLOT_UNITS) << 8) | (32'(ROB_ENTRIES) << 16));
     reg_check(RegCtrl, 32'h0);
     reg_check(RegStatus, 32'h1);
