@@ -37,7 +37,7 @@ The info set, sorted in ascending index order, carries c'_0 to c'_{K-1}, where `
 Recovered values and indices
 ----------------------------
 
-The front end produces one 10-bit signed value per mother-code position (in the order after sub-block deinterleaving, called the d domain). Repeated positions are summed, punctured positions are 0, and shortened positions are +511. Each value is quantized to an index: a sign bit (1 means negative, favouring bit 1) and a magnitude class m, the number of thresholds T_1 to T_7 that |v| reaches (T_1 to T_3 in 3-bit mode). Both signs of magnitude 0 exist, and the hard decision of an index is its sign bit.
+The front end produces one 10-bit signed value per mother-code position (in the order after sub-block deinterleaving, called the d domain). Repeated positions are summed, punctured positions are 0, and shortened positions are +511. Each value is quantized to an index: a sign bit (1 means negative, favouring bit 1) and a magnitude class m, the number of thresholds T_1 to T_7 that ``|v|`` reaches (T_1 to T_3 in 3-bit mode). Both signs of magnitude 0 exist, and the hard decision of an index is its sign bit.
 
 In 3-bit mode the channel quantizer alone is reduced. The value +511 of a shortened position gets magnitude 7 in both modes, so the channel indices of a 3-bit decode have magnitudes 0 to 3 and 7. The f, g and metric lookups use all eight magnitudes in both modes, and nothing is clamped.
 
