@@ -36,12 +36,14 @@ $(NETLIST_GATE_LIST): netlist-gate-list
 	  || { echo "error: common/cb_clock_gate.sv is not listed in $(RTL_ROOT)/cb.f" >&2; exit 1; }
 	@mv $@.tmp $@
 
-# Top-level tests on the synthesized netlist of one build. The large build runs smoke
-# alone, because its netlist is four times the size of the small one.
+# Top-level tests on the synthesized netlist of one build. The large build leaves out dci,
+# because its netlist is four times the size of the small one. The reset test releases
+# reset in a record burst, a table read and a fill, so the control outputs are checked
+# after each of those.
 NETLIST_SIM_BUILDS ?= small large
 NETLIST_SIM_BUILD ?= small
-NETLIST_SIM_TESTS_small ?= smoke,dci
-NETLIST_SIM_TESTS_large ?= smoke
+NETLIST_SIM_TESTS_small ?= smoke,dci,reset,regs
+NETLIST_SIM_TESTS_large ?= smoke,reset,regs
 NETLIST_SIM_TESTS ?= $(NETLIST_SIM_TESTS_$(NETLIST_SIM_BUILD))
 NETLIST_SYN_THREADS ?= 2
 NETLIST_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_netlist.v
