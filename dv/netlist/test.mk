@@ -119,9 +119,21 @@ netlist-sim:
 	if [ $$status != 0 ]; then echo "netlist: FAIL on the$$failed build" >&2; exit 1; fi; \
 	echo "netlist: every build passed ($(NETLIST_SIM_BUILDS))"
 
+# Lines that the testbench prints about its tests, with their cycle numbers
+netlist_tb_lines = sed -E 's/^[0-9.]+ //' $(1) | grep -E '^(\[[0-9]+\] |top: )'
+
 netlist-sim-build: $(NETLIST_MODULE) top-images
 	@echo "netlist: $(NETLIST_SIM_TESTS) on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
 	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_LOG),$(NETLIST_SIM_TESTS),)
+	@echo "netlist: the same tests on the RTL, to compare every line of the testbench"
+	@$(call top_sim,$(NETLIST_SIM_BUILD)) $(TOP_TB_ARGS) +tests=$(NETLIST_SIM_TESTS) \
+	  > $(NETLIST_LOG:.log=_rtl.log) 2>&1 \
+	  || { echo "netlist: FAIL, the RTL run failed, see $(NETLIST_LOG:.log=_rtl.log)" >&2; exit 1; }
+	@$(call netlist_tb_lines,$(NETLIST_LOG)) > $(NETLIST_LOG:.log=.lines)
+	@$(call netlist_tb_lines,$(NETLIST_LOG:.log=_rtl.log)) > $(NETLIST_LOG:.log=_rtl.lines)
+	@diff $(NETLIST_LOG:.log=_rtl.lines) $(NETLIST_LOG:.log=.lines) \
+	  || { echo "netlist: FAIL, the testbench lines above differ between the RTL (<) and the netlist (>)" >&2; exit 1; }
+	@echo "netlist: all $$(wc -l < $(NETLIST_LOG:.log=.lines)) lines of the testbench about its tests equal those of the RTL run"
 
 # Self-test of the reset check on a copy of the netlist in which the register behind
 # s_axil_bvalid has lost its reset. The check must name that output, so the run must fail.
