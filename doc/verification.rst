@@ -650,7 +650,7 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
      - synthesis of one unit or build with area and timing reports
      - no
    * - ``netlist-sim``, ``netlist-sim-build``, ``netlist-sim-long``, ``netlist-sim-fault``
-     - top-level tests on the synthesized netlists of both builds (``smoke`` and ``dci`` on the small build, ``smoke`` on the large one), from X, with the control outputs checked after every reset, the two small CI sets on one netlist, and a planted reset fault in a copy of the netlist that the check must find
+     - top-level tests on the synthesized netlists of both builds (``smoke``, ``dci``, ``reset`` and ``regs`` on the small build, the same without ``dci`` on the large one), from X, with the control outputs checked after every reset, the two small CI sets on one netlist, and a planted reset fault in a copy of the netlist that the check must find
      - no
    * - ``pnr``
      - synthesis, layout and equivalence of the routed netlist, unit by unit
