@@ -64,7 +64,7 @@ def set_means(offset=0):
                 for i in range(SET_COUNT)]
 
 
-def boundary_codes():
+def design_boundaries():
     """Geometric means of neighbouring design means, 4 fractional bits"""
     with localcontext(DECIMAL):
         ratio = (Decimal(MEAN_HIGH) / MEAN_LOW).ln() / (SET_COUNT - 1)
@@ -914,6 +914,8 @@ def load_termination(path=TERMINATION_FILE):
         if not fields:
             continue
         where = f"{path}:{number}"
+        if fields[0] == "boundaries":
+            continue
 
         # Stop line
         if fields[0] == "stop":
@@ -956,6 +958,24 @@ def load_termination(path=TERMINATION_FILE):
         seen.add((family, index, code_class))
         thresholds[(family, index)][code_class] = values
     return thresholds, stops
+
+
+def load_boundaries(path=TERMINATION_FILE):
+    """Calibrated boundaries from the boundaries line, or the design boundaries without one"""
+    codes = None
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        fields = line.split("#")[0].split()
+        if not fields or fields[0] != "boundaries":
+            continue
+        where = f"{path}:{number}"
+        if codes is not None:
+            raise ValueError(f"{where}: second boundaries line")
+        if len(fields) != SET_COUNT:
+            raise ValueError(f"{where}: expected {SET_COUNT - 1} boundaries")
+        codes = decimal_fields(fields[1:], where, "boundaries")
+        if any(not 0 <= code < 1 << 12 for code in codes) or codes != sorted(set(codes)):
+            raise ValueError(f"{where}: boundaries must be ascending 12-bit codes")
+    return design_boundaries() if codes is None else codes
 
 
 def generate(output, report=print, termination_path=TERMINATION_FILE):
@@ -1017,9 +1037,9 @@ def generate(output, report=print, termination_path=TERMINATION_FILE):
     report("stop bits by family: " + ", ".join(
         f"{family} {sum(int(stops[(family, index)].sum()) for index in range(SET_COUNT))}"
         for family in FAMILIES))
-    codes = boundary_codes()
+    codes = load_boundaries(termination_path)
     (output / "boundaries.txt").write_text("".join(f"{code}\n" for code in codes))
-    report(f"boundaries {codes}")
+    report(f"boundaries {codes}, design boundaries {design_boundaries()}")
     report("smallest distance to a rounding edge, grid units: "
            + ", ".join(f"{name} {value:.2e}" for name, value in sorted(margins.items())))
 

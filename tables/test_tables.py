@@ -201,6 +201,34 @@ def test_termination_file():
     check("malformed stop lines are refused", stop_refused == len(bad_stops),
           f"{stop_refused} of {len(bad_stops)}")
 
+    # Boundaries line, and the design boundaries without one
+    with tempfile.TemporaryDirectory() as scratch:
+        path = Path(scratch) / "termination.txt"
+        listed = list(range(70, 85))
+        path.write_text("boundaries " + " ".join(map(str, listed)) + "\nib4 3 6 1 2 3\n")
+        read_ok = (gen_tables.load_boundaries(path) == listed
+                   and gen_tables.load_termination(path)[0][("ib4", 3)][6].tolist() == [1, 2, 3])
+        path.write_text("ib4 3 6 1 2 3\n")
+        design_ok = gen_tables.load_boundaries(path) == gen_tables.design_boundaries()
+        bad_boundaries = ("boundaries " + " ".join(map(str, listed[:14])),
+                          "boundaries " + " ".join(map(str, listed[::-1])),
+                          "boundaries " + " ".join(map(str, [70] * 15)),
+                          "boundaries " + " ".join(map(str, listed[:14] + [4096])),
+                          "boundaries " + " ".join(map(str, listed[:14] + ["0x60"])),
+                          "boundaries " + " ".join(map(str, listed)) + "\nboundaries "
+                          + " ".join(map(str, listed)))
+        boundary_refused = 0
+        for line in bad_boundaries:
+            path.write_text(line + "\n")
+            try:
+                gen_tables.load_boundaries(path)
+            except ValueError:
+                boundary_refused += 1
+    check("a boundaries line is read, and the design boundaries stand without one",
+          read_ok and design_ok)
+    check("malformed boundaries lines are refused", boundary_refused == len(bad_boundaries),
+          f"{boundary_refused} of {len(bad_boundaries)}")
+
 
 def test_fixed_point():
     # The integer log2 against the float one, and the rounding guard
@@ -255,6 +283,10 @@ def test_committed_images():
     codes = [int(line) for line in (IMAGES / "boundaries.txt").read_text().split()]
     check("15 ascending 12-bit boundaries", len(codes) == 15 and codes == sorted(codes)
           and 0 < codes[0] and codes[-1] < 4096)
+    means = [16 * mean for mean in gen_tables.set_means()]
+    check("every boundary lies between the design means of its two sets",
+          len(codes) == 15 and all(means[b] < codes[b] <= means[b + 1] for b in range(15)),
+          f"boundaries {codes}")
 
 
 def reachable_entries(table_set):
