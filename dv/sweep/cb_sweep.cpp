@@ -1015,13 +1015,21 @@ int run_split(const Options &options) {
   return all_found ? 0 : 1;
 }
 
-// One correct calibration decode with every stop off
+// One calibration decode with every stop off. The magnitude is floor(16 S / E), so a
+// candidate reaches boundary B exactly when B <= magnitude.
 struct Sample {
-  int set;
-  int metric[3];
+  int16_t set;
+  int16_t magnitude;
+  int32_t metric[3];
 };
 
-// Correct decodes of one code, list and LLR scale at and above its 1% point, by family
+struct Outcome {
+  bool correct = false;
+  Sample sample{0, 0, {-1, -1, -1}};
+};
+
+// Frames of one code, list and LLR scale with what every family made of them, then the
+// correct decodes at and above the family's 1% point
 struct Run {
   int code_class = -1;
   int level_index = 0;
@@ -1029,51 +1037,79 @@ struct Run {
   int list_size = 0;
   double scale_db = 0;
   std::string name;
+  Point config;
+  sweep::Code code;
+  std::vector<double> snr;
+  std::vector<std::vector<Outcome>> outcomes;
+  double noise_snr = 0;
+  std::vector<int16_t> noise;
+  std::vector<size_t> first;
   std::vector<std::vector<Sample>> samples;
   std::vector<int> top_set;
 };
 
-// Decode the frames of one run at every SNR point until the sets run out at the top, and
-// keep the correct decodes from the family's own 1% point up
+int magnitude_of(const std::vector<int8_t> &llrs) {
+  long sum = 0;
+  for (int8_t value : llrs) sum += value == -128 ? 127 : std::abs(value);
+  return static_cast<int>(16 * sum / static_cast<long>(llrs.size()));
+}
+
+int set_of(int magnitude, const uint16_t *boundary) {
+  int set = 0;
+  for (int b = 0; b < cbm::kNumBoundaries; b++)
+    if ((boundary[b] & 0xFFF) <= magnitude) set++;
+  return set;
+}
+
+// LLRs of calibration frame `frame` at one SNR point, the same for every list and scale
+std::vector<int8_t> calibration_frame(const Options &options, const Run &run, double snr,
+                                      long frame, std::vector<uint8_t> &payload, int &rnti) {
+  const sweep::Code &code = run.code;
+  sweep::Random random(sweep::mix_seed(
+      options.seed ^ 0x63616C6962ull, 1000 * run.config.al + code.a_len + (code.pbch ? 500 : 0),
+      static_cast<uint64_t>(std::llround(snr * 1000) + 100000), frame));
+  payload = random_payload(code, random);
+  rnti = static_cast<int>(random.next() % options.rnti_count);
+  return sweep::to_int8(
+      sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random),
+      sweep::llr_factor(run.scale_db));
+}
+
+// Decode one frame with every family and store the outcomes
+void decode_frame(const Options &local, const std::vector<std::vector<uint8_t>> &open,
+                  const uint16_t *boundary, const Run &run, double snr, long frame,
+                  Outcome *outcome) {
+  std::vector<uint8_t> payload;
+  int rnti = 0;
+  std::vector<int8_t> llrs = calibration_frame(local, run, snr, frame, payload, rnti);
+  int expected = run.code.pbch ? CBM_RNTI_NONE : rnti;
+  int16_t magnitude = static_cast<int16_t>(magnitude_of(llrs));
+  for (size_t f = 0; f < open.size(); f++) {
+    cbm_result_t result = decode_model(run.code, local, llrs, open[f].data(), boundary);
+    outcome[f].correct = model_correct(result, payload, expected);
+    outcome[f].sample.set = static_cast<int16_t>(result.set);
+    outcome[f].sample.magnitude = magnitude;
+    for (int k = 0; k < 3; k++) outcome[f].sample.metric[k] = result.checkpoint_metric[k];
+  }
+}
+
+// Decode the frames of one run at every SNR point of its grid
 void calibration_run(const Options &options, const std::vector<sweep::Family> &families,
-                     const std::vector<std::vector<uint8_t>> &open, const sweep::Code &code,
-                     const Point &config, Run &run) {
+                     const std::vector<std::vector<uint8_t>> &open, const uint16_t *boundary,
+                     Run &run) {
   size_t family_count = families.size();
   Options local = options;
   local.list_size = run.list_size;
-  double factor = sweep::llr_factor(run.scale_db);
   std::printf("  Es/N0 dB");
   for (const sweep::Family &family : families) std::printf("  %9s", family.name.c_str());
   std::printf("  sets\n");
   std::fflush(stdout);
 
-  struct Outcome {
-    bool correct = false;
-    Sample sample{0, {-1, -1, -1}};
-  };
-  std::vector<std::vector<Outcome>> outcomes;
-  std::vector<std::vector<long>> errors;
-  run.top_set.assign(family_count, -1);
   int passed = 0;
-  for (double snr : config.snr) {
+  for (double snr : run.config.snr) {
     std::vector<Outcome> results(options.frames * family_count);
     parallel(options.frames, options.threads, [&](long frame) {
-      sweep::Random random(sweep::mix_seed(
-          options.seed ^ 0x63616C6962ull, 1000 * config.al + code.a_len + (code.pbch ? 500 : 0),
-          static_cast<uint64_t>(std::llround(snr * 1000) + 100000), frame));
-      std::vector<uint8_t> payload = random_payload(code, random);
-      int rnti = static_cast<int>(random.next() % options.rnti_count);
-      std::vector<int8_t> llrs = sweep::to_int8(
-          sweep::qpsk_llrs(sweep::encode(code, payload, kRntiList[rnti]), snr, random), factor);
-      int expected = code.pbch ? CBM_RNTI_NONE : rnti;
-      for (size_t f = 0; f < family_count; f++) {
-        cbm_result_t result =
-            decode_model(code, local, llrs, open[f].data(), families[f].boundary);
-        Outcome &outcome = results[frame * family_count + f];
-        outcome.correct = model_correct(result, payload, expected);
-        outcome.sample.set = result.set;
-        for (int k = 0; k < 3; k++) outcome.sample.metric[k] = result.checkpoint_metric[k];
-      }
+      decode_frame(local, open, boundary, run, snr, frame, &results[frame * family_count]);
     });
 
     std::vector<long> wrong(family_count, 0);
@@ -1082,9 +1118,8 @@ void calibration_run(const Options &options, const std::vector<sweep::Family> &f
       for (size_t f = 0; f < family_count; f++) {
         const Outcome &outcome = results[frame * family_count + f];
         wrong[f] += outcome.correct ? 0 : 1;
-        low = std::min(low, outcome.sample.set);
-        high = std::max(high, outcome.sample.set);
-        run.top_set[f] = std::max(run.top_set[f], outcome.sample.set);
+        low = std::min(low, static_cast<int>(outcome.sample.set));
+        high = std::max(high, static_cast<int>(outcome.sample.set));
       }
     }
     std::printf("  %8.2f", snr);
@@ -1092,34 +1127,53 @@ void calibration_run(const Options &options, const std::vector<sweep::Family> &f
       std::printf("  %9.5f", static_cast<double>(wrong[f]) / options.frames);
     std::printf("  %d-%d\n", low, high);
     std::fflush(stdout);
-    outcomes.push_back(std::move(results));
-    errors.push_back(wrong);
-    if (low == cbm::kNumSets - 1) break;
+    run.snr.push_back(snr);
+    run.outcomes.push_back(std::move(results));
 
-    // End the run a few points after every family is at or below 1%
+    // End the run a few points after every family is at or below 1%, or where the sets run
+    // out. Codes of rate near 1 reach set 15 well below their 1% point, so the top set alone
+    // does not end a run.
     bool all_below = std::all_of(wrong.begin(), wrong.end(),
                                  [&](long count) { return 100 * count <= options.frames; });
+    if (low == cbm::kNumSets - 1 && all_below) break;
     passed = all_below ? passed + 1 : 0;
     if (options.beyond > 0 && passed > options.beyond) break;
   }
+}
 
+// Correct decodes of each family from its own 1% point up, the lowest point above which no
+// point has a BLER over 1%
+void select_samples(const Options &options, size_t family_count, Run &run, bool quiet) {
   run.samples.assign(family_count, {});
+  run.first.assign(family_count, 0);
+  run.top_set.assign(family_count, -1);
+  size_t points = run.outcomes.size();
   for (size_t f = 0; f < family_count; f++) {
-    size_t first = outcomes.size();
-    while (first > 0 && 100 * errors[first - 1][f] <= options.frames) first--;
-    for (size_t point = first; point < outcomes.size(); point++)
+    size_t first = points;
+    while (first > 0) {
+      long wrong = 0;
+      for (long frame = 0; frame < options.frames; frame++)
+        wrong += run.outcomes[first - 1][frame * family_count + f].correct ? 0 : 1;
+      if (100 * wrong > options.frames) break;
+      first--;
+    }
+    run.first[f] = first;
+    for (size_t point = 0; point < points; point++)
       for (long frame = 0; frame < options.frames; frame++) {
-        const Outcome &outcome = outcomes[point][frame * family_count + f];
-        if (outcome.correct) run.samples[f].push_back(outcome.sample);
+        const Outcome &outcome = run.outcomes[point][frame * family_count + f];
+        run.top_set[f] = std::max(run.top_set[f], static_cast<int>(outcome.sample.set));
+        if (point >= first && outcome.correct) run.samples[f].push_back(outcome.sample);
       }
-    if (first == outcomes.size())
-      std::printf("  %s: no point at or below 1%% BLER, no samples\n", families[f].name.c_str());
-    else
-      std::printf("  %s: %zu correct decodes from %.2f dB up%s\n", families[f].name.c_str(),
-                  run.samples[f].size(), config.snr[first],
-                  first == 0 ? " (the range starts at or above the 1% point)" : "");
   }
-  std::fflush(stdout);
+  if (quiet) return;
+  for (size_t f = 0; f < family_count; f++) {
+    if (run.first[f] == points)
+      std::printf("  family %zu: no point at or below 1%% BLER, no samples\n", f);
+    else
+      std::printf("  family %zu: %zu correct decodes from %.2f dB up%s\n", f,
+                  run.samples[f].size(), run.snr[run.first[f]],
+                  run.first[f] == 0 ? " (the range starts at or above the 1% point)" : "");
+  }
 }
 
 // Stop bits and thresholds of one family, calibrated together on the runs' correct decodes.
@@ -1139,6 +1193,22 @@ bool sample_lost(const Calibration &calibration, const Run &run, const Sample &s
   return false;
 }
 
+// A level and bucket is calibrated when each of its runs has enough correct decodes
+void mark_calibrated(const std::vector<Run> &runs, size_t f,
+                     bool calibrated[cbm::kStopLevels][cbm::kStopBuckets]) {
+  for (int l = 0; l < cbm::kStopLevels; l++) {
+    for (int b = 0; b < cbm::kStopBuckets; b++) {
+      bool any = false, enough = true;
+      for (const Run &run : runs) {
+        if (run.level_index != l || run.bucket != b) continue;
+        any = true;
+        enough = enough && static_cast<int>(run.samples[f].size()) >= kMinCodeSamples;
+      }
+      calibrated[l][b] = any && enough;
+    }
+  }
+}
+
 Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
   Calibration calibration;
   for (auto &by_set : calibration.threshold)
@@ -1148,19 +1218,7 @@ Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
   std::vector<long> allowance(run_count), lost(run_count, 0);
   for (size_t r = 0; r < run_count; r++)
     allowance[r] = static_cast<long>(runs[r].samples[f].size()) / 1000;
-
-  // A level and bucket is calibrated when each of its runs has enough correct decodes
-  for (int l = 0; l < cbm::kStopLevels; l++) {
-    for (int b = 0; b < cbm::kStopBuckets; b++) {
-      bool any = false, enough = true;
-      for (const Run &run : runs) {
-        if (run.level_index != l || run.bucket != b) continue;
-        any = true;
-        enough = enough && static_cast<int>(run.samples[f].size()) >= kMinCodeSamples;
-      }
-      calibration.calibrated[l][b] = any && enough;
-    }
-  }
+  mark_calibrated(runs, f, calibration.calibrated);
 
   // Stop bits from set 0 up while the correct decodes of every run in the bucket that
   // choose the set fit in what is left of the run's allowance
@@ -1247,28 +1305,205 @@ Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
   return calibration;
 }
 
+// Noise-only candidates of a run at the 1% point of its best family, interpolated in log BLER
+// between the two points around it and rounded down to a 0.05 dB grid. The logarithm is the
+// sweep's own, so the grid step does not depend on a library's rounding.
+void draw_noise(const Options &options, size_t family_count, Run &run) {
+  size_t first = run.outcomes.size();
+  for (size_t f = 0; f < family_count; f++) first = std::min(first, run.first[f]);
+  run.noise_snr = run.snr[std::min(first, run.snr.size() - 1)];
+  if (first > 0 && first < run.snr.size()) {
+    long above = 0, below = 0;
+    for (size_t f = 0; f < family_count; f++) {
+      if (run.first[f] != first) continue;
+      long wrong[2] = {0, 0};
+      for (long frame = 0; frame < options.frames; frame++)
+        for (int side = 0; side < 2; side++)
+          wrong[side] += run.outcomes[first - 1 + side][frame * family_count + f].correct ? 0 : 1;
+      above = wrong[0];
+      below = wrong[1];
+      break;
+    }
+    double frames = static_cast<double>(options.frames);
+    double high = sweep::exact_log(above / frames);
+    double low = sweep::exact_log(below > 0 ? below / frames : kBlerTarget / 10);
+    double t = (high - sweep::exact_log(kBlerTarget)) / (high - low);
+    int step = std::max(0, std::min(9, static_cast<int>(std::floor(10 * t))));
+    run.noise_snr = run.snr[first - 1] + 0.05 * step;
+  }
+  run.noise.assign(options.frames, 0);
+  parallel(options.frames, options.threads, [&](long frame) {
+    sweep::Random random(sweep::mix_seed(
+        options.seed ^ 0x63616C6E6Full,
+        1000 * run.config.al + run.code.a_len + (run.code.pbch ? 500 : 0),
+        static_cast<uint64_t>(std::llround(run.noise_snr * 1000) + 100000), frame));
+    run.noise[frame] = static_cast<int16_t>(magnitude_of(sweep::to_int8(
+        sweep::noise_llrs(run.code.model.e, run.noise_snr, random),
+        sweep::llr_factor(run.scale_db))));
+  });
+}
+
+// Boundaries shared by every family. Boundary b stays between the design means of sets b-1
+// and b. For each level and bucket, the highest boundary that the stop bits of every family
+// can reach is the smallest, over the families that calibrate it and over its runs, of the
+// (a+1)-th smallest correct magnitude, a being the run's allowance. Boundary b takes, among
+// its design value and the limits in its range, the value that stops the most noise-only
+// candidates of the buckets whose limit lies in the range. A value must stop more than the
+// design value does, and ties go to the value nearest the design value, then to the smaller.
+std::vector<uint16_t> design_boundaries(const std::vector<Run> &runs, size_t family_count,
+                                        long frames,
+                                        const std::vector<int> &design,
+                                        const std::vector<int> &means) {
+  struct Group {
+    int limit = 4096;
+    std::vector<int> noise;
+  };
+  std::map<std::pair<int, int>, Group> groups;
+  for (const Run &run : runs) {
+    Group &group = groups[{run.level_index, run.bucket}];
+    group.noise.insert(group.noise.end(), run.noise.begin(), run.noise.end());
+  }
+  for (size_t f = 0; f < family_count; f++) {
+    bool calibrated[cbm::kStopLevels][cbm::kStopBuckets];
+    mark_calibrated(runs, f, calibrated);
+    for (const Run &run : runs) {
+      if (!calibrated[run.level_index][run.bucket]) continue;
+      std::vector<int> magnitudes;
+      size_t start = run.first[f] > 0 ? run.first[f] - 1 : 0;
+      for (size_t point = start; point < run.outcomes.size(); point++)
+        for (long frame = 0; frame < frames; frame++) {
+          const Outcome &outcome = run.outcomes[point][frame * family_count + f];
+          if (outcome.correct) magnitudes.push_back(outcome.sample.magnitude);
+        }
+      std::sort(magnitudes.begin(), magnitudes.end());
+      size_t allowance = run.samples[f].size() / 1000;
+      Group &group = groups[{run.level_index, run.bucket}];
+      group.limit = std::min(group.limit, magnitudes[allowance]);
+    }
+  }
+  auto stopped = [](const Group &group, int boundary) {
+    long count = 0;
+    for (int value : group.noise) count += value < boundary ? 1 : 0;
+    return count;
+  };
+
+  std::vector<uint16_t> boundary(cbm::kNumBoundaries);
+  int previous = 0;
+  for (int b = 0; b < cbm::kNumBoundaries; b++) {
+    int low = means[b] + 1, high = means[b + 1];
+    std::vector<int> candidates = {design[b]};
+    for (const auto &entry : groups)
+      if (entry.second.limit >= low && entry.second.limit <= high)
+        candidates.push_back(entry.second.limit);
+    std::sort(candidates.begin() + 1, candidates.end(), [&](int x, int y) {
+      int dx = std::abs(x - design[b]), dy = std::abs(y - design[b]);
+      return dx != dy ? dx < dy : x < y;
+    });
+    auto score = [&](int value) {
+      long total = 0;
+      for (const auto &entry : groups) {
+        const Group &group = entry.second;
+        if (group.limit < low || group.limit > high) continue;
+        total += stopped(group, value <= group.limit ? value : previous);
+      }
+      return total;
+    };
+    int best = design[b];
+    long best_score = score(best);
+    for (size_t i = 1; i < candidates.size(); i++) {
+      long value_score = score(candidates[i]);
+      if (value_score > best_score) {
+        best = candidates[i];
+        best_score = value_score;
+      }
+    }
+    std::string limits;
+    for (const auto &entry : groups)
+      if (entry.second.limit >= low && entry.second.limit <= high)
+        limits += " " + std::to_string(entry.first.first) + "/" +
+                  std::to_string(entry.first.second) + ":" + std::to_string(entry.second.limit);
+    std::printf("  boundary %2d: range %4d-%4d, design %4d, chosen %4d, bucket limits%s\n", b + 1,
+                low, high, design[b], best, limits.c_str());
+    boundary[b] = static_cast<uint16_t>(best);
+    previous = best;
+  }
+  return boundary;
+}
+
+// Decode again every frame whose set the new boundaries change
+void redecode_moved(const Options &options, const std::vector<std::vector<uint8_t>> &open,
+                    const uint16_t *old_boundary, const uint16_t *new_boundary,
+                    std::vector<Run> &runs) {
+  size_t family_count = open.size();
+  struct Moved {
+    size_t run, point;
+    long frame;
+  };
+  std::vector<Moved> moved;
+  long total = 0;
+  for (size_t r = 0; r < runs.size(); r++)
+    for (size_t point = 0; point < runs[r].outcomes.size(); point++)
+      for (long frame = 0; frame < options.frames; frame++) {
+        int magnitude = runs[r].outcomes[point][frame * family_count].sample.magnitude;
+        total++;
+        if (set_of(magnitude, old_boundary) != set_of(magnitude, new_boundary))
+          moved.push_back({r, point, frame});
+      }
+  std::printf("calibrate: %zu of %ld frames change set, decoding them again\n", moved.size(),
+              total);
+  std::fflush(stdout);
+  std::vector<Options> locals(runs.size(), options);
+  for (size_t r = 0; r < runs.size(); r++) locals[r].list_size = runs[r].list_size;
+  parallel(static_cast<long>(moved.size()), options.threads, [&](long index) {
+    const Moved &entry = moved[index];
+    Run &run = runs[entry.run];
+    decode_frame(locals[entry.run], open, new_boundary, run, run.snr[entry.point], entry.frame,
+                 &run.outcomes[entry.point][entry.frame * family_count]);
+  });
+}
+
+// Design means of the 16 sets, floor(16 x 4 x 25^(i/15))
+const std::vector<int> kDesignMeans = {64,  79,  98,  121, 150, 187,  231,  287,
+                                       356, 441, 547, 678, 840, 1041, 1290, 1600};
+
 int run_calibrate(const Options &options) {
   if (options.points.empty()) usage("calibrate needs --point");
   std::vector<sweep::Family> families = load_all(options);
   size_t family_count = families.size();
   std::vector<std::vector<uint8_t>> open(family_count);
-  for (size_t f = 0; f < family_count; f++) open[f] = sweep::open_images(families[f].images);
+  for (size_t f = 0; f < family_count; f++) {
+    open[f] = sweep::open_images(families[f].images);
+    if (!std::equal(families[f].boundary, families[f].boundary + cbm::kNumBoundaries,
+                    families[0].boundary))
+      usage("every family of a calibration must share its boundaries");
+  }
+  const uint16_t *base = families[0].boundary;
   std::vector<int> lists = options.lists;
   if (lists.empty()) lists.push_back(options.list_size);
 
   // Runs by scale, list and code, each on its own frames
   std::vector<Run> runs;
+  std::vector<std::string> infeasible;
   for (double scale_db : options.scales) {
     for (int list_size : lists) {
       for (const Point &config : options.points) {
         sweep::Code code;
-        if (!code_for(options, config.al, config.a_len, code, config.pbch)) continue;
+        if (!code_for(options, config.al, config.a_len, code, config.pbch)) {
+          int k = config.a_len + 24;
+          std::string pair = std::to_string(cbm::stop_level(config.al, config.pbch)) + "/" +
+                             std::to_string(cbm::stop_bucket(k));
+          if (std::find(infeasible.begin(), infeasible.end(), pair) == infeasible.end())
+            infeasible.push_back(pair);
+          continue;
+        }
         Run run;
         run.code_class = code.model.code_class;
         run.level_index = cbm::stop_level(config.al, code.pbch);
         run.bucket = cbm::stop_bucket(code.model.k);
         run.list_size = list_size;
         run.scale_db = scale_db;
+        run.config = config;
+        run.code = code;
         char name[160];
         std::snprintf(name, sizeof(name), "%s AL %d A=%d L=%d %+.1f dB", code.pbch ? "PBCH" : "DCI",
                       config.al, code.a_len, list_size, scale_db);
@@ -1277,11 +1512,21 @@ int run_calibrate(const Options &options) {
                     "%ld frames a point, %d threads\n",
                     config_name(code).c_str(), run.code_class, run.level_index, run.bucket,
                     list_size, scale_db, options.frames, options.threads);
-        calibration_run(options, families, open, code, config, run);
+        calibration_run(options, families, open, base, run);
+        select_samples(options, family_count, run, false);
         runs.push_back(std::move(run));
       }
     }
   }
+
+  // Boundaries from the first decodes, then the frames that change set decoded again
+  for (Run &run : runs) draw_noise(options, family_count, run);
+  std::printf("calibrate: boundaries\n");
+  std::vector<int> design(base, base + cbm::kNumBoundaries);
+  std::vector<uint16_t> boundary = design_boundaries(runs, family_count, options.frames, design,
+                                                       kDesignMeans);
+  redecode_moved(options, open, base, boundary.data(), runs);
+  for (Run &run : runs) select_samples(options, family_count, run, true);
 
   std::FILE *output = options.output.empty() ? nullptr : std::fopen(options.output.c_str(), "w");
   if (!options.output.empty() && !output) {
@@ -1289,13 +1534,28 @@ int run_calibrate(const Options &options) {
     return 2;
   }
   if (output) {
-    std::fprintf(output, "# Written by cb_sweep calibrate, LLR scales");
+    std::fprintf(output, "# Generated by cb_sweep calibrate (make sweep-calibrate), do not edit.\n"
+                         "# LLR scales");
     for (double scale_db : options.scales) std::fprintf(output, " %+.1f dB", scale_db);
     std::fprintf(output, ", lists");
     for (int list_size : lists) std::fprintf(output, " %d", list_size);
-    std::fprintf(output, ", %ld frames a point\n# FAMILY SET CLASS C1 C2 C3\n"
-                         "# stop FAMILY SET LEVEL MASK\n", options.frames);
+    std::fprintf(output, ", %ld frames a point, seed %llu\n", options.frames,
+                 static_cast<unsigned long long>(options.seed));
+    std::fprintf(output, "# FAMILY SET CLASS C1 C2 C3\n# stop FAMILY SET LEVEL MASK\n"
+                         "# boundaries B1 .. B15\n");
+    std::string text;
+    for (const std::string &pair : infeasible) text += " " + pair;
+    std::fprintf(output, "# level/bucket pairs without a code, K exceeding E:%s\n",
+                 text.empty() ? " none" : text.c_str());
+    std::fprintf(output, "boundaries");
+    for (uint16_t value : boundary) std::fprintf(output, " %d", value);
+    std::fprintf(output, "\n");
   }
+  std::printf("calibrate: level/bucket pairs without a code, K exceeding E:");
+  for (const std::string &pair : infeasible) std::printf(" %s", pair.c_str());
+  std::printf("\ncalibrate: boundaries");
+  for (uint16_t value : boundary) std::printf(" %d", value);
+  std::printf("\n");
 
   bool within = true;
   for (size_t f = 0; f < family_count; f++) {
@@ -1311,8 +1571,11 @@ int run_calibrate(const Options &options) {
     if (output) std::fprintf(output, "# %s calibrated level/bucket pairs%s\n", name.c_str(),
                              covered.c_str());
 
-    // Losses of every run under the final stop bits and thresholds
-    std::printf("  losses by run: correct decodes, allowance, stopped, ended at checkpoints\n");
+    // Losses of every run under the final stop bits and thresholds, and the share of its
+    // noise-only candidates in sets that hold more correct decodes than the allowance
+    std::printf("  by run: correct decodes, allowance, stopped, ended at checkpoints, "
+                "noise-only Es/N0 and overlap\n");
+    std::map<std::pair<int, int>, std::pair<long, long>> overlap;
     for (const Run &run : runs) {
       long stopped = 0, ended = 0;
       for (const Sample &sample : run.samples[f]) {
@@ -1324,9 +1587,30 @@ int run_calibrate(const Options &options) {
       long correct = static_cast<long>(run.samples[f].size());
       bool ok = stopped + ended <= correct / 1000;
       within = within && ok;
-      std::printf("  %-28s %6ld %3ld %3ld %3ld%s\n", run.name.c_str(), correct, correct / 1000,
-                  stopped, ended, ok ? "" : "  OVER");
+      long open_noise = 0;
+      const std::vector<int16_t> &noise = run.noise;
+      for (int16_t value : noise)
+        open_noise += (calibration.stop[set_of(value, boundary.data())][run.level_index] >>
+                       run.bucket) & 1 ? 0 : 1;
+      auto &share = overlap[{run.level_index, run.bucket}];
+      share.first += open_noise;
+      share.second += static_cast<long>(noise.size());
+      std::printf("  %-28s %6ld %3ld %3ld %3ld %6.2f %6.1f%%%s\n", run.name.c_str(), correct,
+                  correct / 1000, stopped, ended, run.noise_snr,
+                  100.0 * open_noise / static_cast<double>(noise.size()), ok ? "" : "  OVER");
     }
+    std::string shares;
+    for (const auto &entry : overlap) {
+      char text[48];
+      std::snprintf(text, sizeof(text), " %d/%d:%ld.%ld%%", entry.first.first, entry.first.second,
+                    1000 * entry.second.first / entry.second.second / 10,
+                    1000 * entry.second.first / entry.second.second % 10);
+      shares += text;
+    }
+    std::printf("calibrate: %s overlap by level/bucket%s\n", name.c_str(), shares.c_str());
+    if (output)
+      std::fprintf(output, "# %s noise-only share in sets that are not stopped, by level/bucket%s\n",
+                   name.c_str(), shares.c_str());
 
     std::printf("  stop masks by set and level (0x, bucket 0 in bit 0)\n");
     for (int set = 0; set < cbm::kNumSets; set++) {

@@ -25,22 +25,29 @@ SWEEP_ACCURACY_POINTS := 2/12/-4.5:4:0.5 2/140/3.5:10:0.5 4/12/-7.5:2:0.5 \
 # Noise-only candidates at the float 1% point of each configuration
 SWEEP_NOISE_POINTS := 2/12/-3.35 2/140/4.71 4/12/-6.51 4/140/0.62 8/12/-9.63 8/140/-2.63
 
-# Calibration codes by class, each from below its 1% point to 2.5 dB above it or the top set
+# Calibration codes, one in each K bucket of every level and PBCH. A bucket without a code of
+# the accuracy table takes its smallest K. Each grid starts below the code's 1% point and
+# spans 10 dB (14 dB for the AL 1 codes of rate above 0.8), and a run ends five points after
+# every family is at or below 1%, or earlier where every frame picks set 15 at that BLER.
 SWEEP_CALIBRATION_FRAMES ?= 800
-SWEEP_CALIBRATION_LISTS ?= 2,8
+SWEEP_CALIBRATION_LISTS ?= 2,4,8
 sweep_range = $(1)/$(2)/$(3):10:0.5
+sweep_level = $(foreach code,$(2),$(call sweep_range,$(1),$(firstword $(subst :, ,$(code))),$(lastword $(subst :, ,$(code)))))
 SWEEP_CALIBRATION_POINTS := \
-  $(call sweep_range,1,12,-1.5) $(call sweep_range,1,24,-0.5) $(call sweep_range,1,40,1) \
-  $(call sweep_range,1,64,3.5) \
-  $(call sweep_range,2,12,-5) $(call sweep_range,2,24,-4) $(call sweep_range,2,40,-3) \
-  $(call sweep_range,2,64,-1.5) $(call sweep_range,2,100,1) $(call sweep_range,2,140,3) \
-  $(call sweep_range,4,12,-8) $(call sweep_range,4,24,-7.5) $(call sweep_range,4,40,-6.5) \
-  $(call sweep_range,4,64,-5) $(call sweep_range,4,100,-3) $(call sweep_range,4,140,-1) \
-  $(call sweep_range,8,12,-11) $(call sweep_range,8,24,-10.5) $(call sweep_range,8,40,-9.5) \
-  $(call sweep_range,8,64,-8) $(call sweep_range,8,100,-6) $(call sweep_range,8,140,-4) \
-  $(call sweep_range,16,12,-14) $(call sweep_range,16,24,-13.5) $(call sweep_range,16,40,-12.5) \
-  $(call sweep_range,16,64,-11) $(call sweep_range,16,100,-9) $(call sweep_range,16,140,-7) \
+  $(call sweep_level,1,12:-1.5 24:-0.5 28:-0.5 40:1 44:1 52:2 64:3.5) \
+  1/68/4:18:0.5 1/76/5:19:0.5 1/84/8:22:0.5 \
+  $(call sweep_level,2,12:-5 24:-4 28:-4 40:-3 44:-3 52:-2.5 64:-1.5 68:-1.5 76:-1 84:-0.5 \
+    92:0 100:1 108:1 116:1.5 124:2 132:2.5 140:3) \
+  $(call sweep_level,4,12:-8 24:-7.5 28:-7.5 40:-6.5 44:-6.5 52:-6 64:-5 68:-5 76:-4.5 84:-4 \
+    92:-3.5 100:-3 108:-3 116:-2.5 124:-2 132:-1.5 140:-1) \
+  $(call sweep_level,8,12:-11 24:-10.5 28:-10.5 40:-9.5 44:-9.5 52:-9 64:-8 68:-8 76:-7.5 \
+    84:-7 92:-6.5 100:-6 108:-6 116:-5.5 124:-5 132:-4.5 140:-4) \
+  $(call sweep_level,16,12:-14 24:-13.5 28:-13.5 40:-12.5 44:-12.5 52:-12 64:-11 68:-11 \
+    76:-10.5 84:-10 92:-9.5 100:-9 108:-9 116:-8.5 124:-8 132:-7.5 140:-7) \
   $(call sweep_range,8,pbch,-8.5)
+# AL 1 cannot carry K above 108 (buckets 10 to 16), which the calibration reports
+SWEEP_CALIBRATION_INFEASIBLE := 1/92/0:0:1 1/100/0:0:1 1/108/0:0:1 1/116/0:0:1 1/124/0:0:1 \
+  1/132/0:0:1 1/140/0:0:1
 
 $(SWEEP): $(SWEEP_SOURCES) $(SWEEP_HEADERS)
 	@mkdir -p $(dir $@)
@@ -95,21 +102,27 @@ sweep-study: $(SWEEP)
 	$(SWEEP) study $(SWEEP_OPTIONS) --family uniform,ib --frames $(SWEEP_STUDY_FRAMES) --rntis 8 \
 	  $(addprefix --point ,$(SWEEP_NOISE_POINTS))
 
-# Stop bits and thresholds of every family, set and class, calibrated together at both LLR
-# scales, then the table images that carry them. The 4-bit and 3-bit families run apart.
+# Boundaries, stop bits and thresholds of every family, set and class, calibrated together at
+# both LLR scales on images without stops and with the generator's design boundaries, then the
+# table images that carry them. Every family decodes the same frames in one run, because the
+# boundaries are shared.
 SWEEP_CALIBRATION_SCALES ?= 0,-1
 SWEEP_CALIBRATION_BEYOND ?= 5
+SWEEP_CALIBRATION_BASE := $(SWEEP_BUILD)/calibration_base
 
 sweep-calibrate: $(SWEEP)
-	@echo "sweep: calibrating the stop bits and thresholds, $(SWEEP_CALIBRATION_FRAMES) frames a point"
-	for mode in 4 3; do \
-	  $(SWEEP) calibrate $(SWEEP_OPTIONS) --family uniform,ib --mode $$mode \
-	    --lists $(SWEEP_CALIBRATION_LISTS) --scales $(SWEEP_CALIBRATION_SCALES) \
-	    --beyond $(SWEEP_CALIBRATION_BEYOND) \
-	    --frames $(SWEEP_CALIBRATION_FRAMES) $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS)) \
-	    --output $(SWEEP_BUILD)/termination$$mode.txt || exit 1; \
-	done
-	cat $(SWEEP_BUILD)/termination4.txt $(SWEEP_BUILD)/termination3.txt > tables/termination.txt
+	@echo "sweep: images without stops at the design boundaries"
+	@mkdir -p $(SWEEP_CALIBRATION_BASE)
+	: > $(SWEEP_BUILD)/termination_empty.txt
+	$(PYTHON) tables/gen_tables.py --output $(SWEEP_CALIBRATION_BASE) \
+	  --termination $(SWEEP_BUILD)/termination_empty.txt > $(SWEEP_BUILD)/calibration_base.log
+	@echo "sweep: calibrating the boundaries, stop bits and thresholds, $(SWEEP_CALIBRATION_FRAMES) frames a point"
+	$(SWEEP) calibrate $(SWEEP_OPTIONS) --images $(SWEEP_CALIBRATION_BASE) --family uniform,ib \
+	  --mode 4,3 --lists $(SWEEP_CALIBRATION_LISTS) --scales $(SWEEP_CALIBRATION_SCALES) \
+	  --beyond $(SWEEP_CALIBRATION_BEYOND) --frames $(SWEEP_CALIBRATION_FRAMES) \
+	  $(addprefix --point ,$(SWEEP_CALIBRATION_POINTS) $(SWEEP_CALIBRATION_INFEASIBLE)) \
+	  --output $(SWEEP_BUILD)/termination.txt
+	cp $(SWEEP_BUILD)/termination.txt tables/termination.txt
 	$(PYTHON) tables/gen_tables.py
 
 # Gap split into quantizer and table loss at AL 8, A = 12, 4-bit and 3-bit sets
