@@ -284,8 +284,10 @@ def test_committed_images():
     check("15 ascending 12-bit boundaries", len(codes) == 15 and codes == sorted(codes)
           and 0 < codes[0] and codes[-1] < 4096)
     means = [16 * mean for mean in gen_tables.set_means()]
-    check("every boundary lies between the design means of its two sets",
-          len(codes) == 15 and all(means[b] < codes[b] <= means[b + 1] for b in range(15)),
+    design = gen_tables.design_boundaries()
+    check("every boundary lies above the design mean of the set below it and at or below "
+          "its design value",
+          len(codes) == 15 and all(means[b] < codes[b] <= design[b] for b in range(15)),
           f"boundaries {codes}")
 
 

@@ -1256,7 +1256,8 @@ Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
           const Run &run = runs[r];
           if (run.code_class != c) continue;
           if ((calibration.stop[set][run.level_index] >> run.bucket) & 1) continue;
-          covered = covered && run.top_set[f] > set;
+          covered = covered && (run.top_set[f] > set ||
+                                (set == cbm::kNumSets - 1 && run.top_set[f] == set));
           int in_set = 0;
           for (const Sample &sample : run.samples[f]) {
             if (sample.set != set || sample.metric[k] < 0) continue;
@@ -1343,13 +1344,15 @@ void draw_noise(const Options &options, size_t family_count, Run &run) {
   });
 }
 
-// Boundaries shared by every family. Boundary b stays between the design means of sets b-1
-// and b. For each level and bucket, the highest boundary that the stop bits of every family
-// can reach is the smallest, over the families that calibrate it and over its runs, of the
-// (a+1)-th smallest correct magnitude, a being the run's allowance. Boundary b takes, among
-// its design value and the limits in its range, the value that stops the most noise-only
-// candidates of the buckets whose limit lies in the range. A value must stop more than the
-// design value does, and ties go to the value nearest the design value, then to the smaller.
+// Boundaries shared by every family. Boundary b stays above the design mean of set b-1 and
+// at or below its design value. A candidate can then only move up to a set designed for a
+// larger magnitude, because raising boundaries 1 and 2 cost 0.12 dB at AL 8, A = 12. For each
+// level and bucket, the highest boundary that the stop bits of every family can reach is the
+// smallest, over the families that calibrate it and over its runs, of the (a+1)-th smallest
+// correct magnitude, a being the run's allowance. Boundary b takes, among its design value and
+// the limits in its range, the value that stops the most noise-only candidates of the buckets
+// whose limit lies in the range. A value must stop more than the design value does, and ties
+// go to the value nearest the design value, then to the smaller.
 std::vector<uint16_t> design_boundaries(const std::vector<Run> &runs, size_t family_count,
                                         long frames,
                                         const std::vector<int> &design,
@@ -1390,7 +1393,7 @@ std::vector<uint16_t> design_boundaries(const std::vector<Run> &runs, size_t fam
   std::vector<uint16_t> boundary(cbm::kNumBoundaries);
   int previous = 0;
   for (int b = 0; b < cbm::kNumBoundaries; b++) {
-    int low = means[b] + 1, high = means[b + 1];
+    int low = means[b] + 1, high = design[b];
     std::vector<int> candidates = {design[b]};
     for (const auto &entry : groups)
       if (entry.second.limit >= low && entry.second.limit <= high)
