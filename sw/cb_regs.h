@@ -232,6 +232,21 @@ static inline unsigned cb_stop_level(unsigned level, unsigned pbch)
   return index;
 }
 
+/* Set boundaries that the table generator gives for every family, an initializer for
+   BOUNDARY_SHADOW 1 to 15 */
+#define CB_BOUNDARY_COUNT   15u
+#define CB_BOUNDARY_VALUES  {70, 84, 104, 127, 155, 191, 239, 297, 383, 480, 609, 755, 936, 1160, 1437}
+
+/* Set that a pair chooses from the sum S of its E LLR magnitudes, as a core does */
+static inline unsigned cb_choose_set(uint32_t sum, unsigned e, const uint16_t *boundary)
+{
+  unsigned set = 0;
+  for (unsigned b = 0; b < CB_BOUNDARY_COUNT; b++) {
+    if (16u * sum >= (uint32_t)(boundary[b] & 0xFFFu) * e) set++;
+  }
+  return set;
+}
+
 /* K bucket of a pair, K = 36 to 164 */
 static inline unsigned cb_stop_bucket(unsigned k)
 {

@@ -9,6 +9,7 @@
 
 static unsigned errors;
 static unsigned owner[IMAGE_BITS];
+static const uint16_t boundary_values[CB_BOUNDARY_COUNT] = CB_BOUNDARY_VALUES;
 
 static void check(int condition, const char *what)
 {
@@ -106,8 +107,12 @@ int main(int argc, char **argv)
     dump_classes();
     return 0;
   }
+  if (argc == 2 && strcmp(argv[1], "--boundaries") == 0) {
+    for (unsigned b = 0; b < CB_BOUNDARY_COUNT; b++) printf("boundary %u %u\n", b + 1u, boundary_values[b]);
+    return 0;
+  }
   if (argc != 1) {
-    printf("usage: cb_regs_check [--dump IMAGE | --classes]\n");
+    printf("usage: cb_regs_check [--dump IMAGE | --classes | --boundaries]\n");
     return 2;
   }
 
@@ -201,6 +206,16 @@ int main(int argc, char **argv)
   check(cb_code_class(8u, 100u) == 4u, "N 256, K 100");
   check(cb_code_class(8u, 101u) == 5u, "N 256, K 101");
   check(cb_code_class(9u, 164u) == 8u, "N 512, K 164");
+
+  /* Set choice on both sides of each boundary */
+  printf("cb_regs_check: set choice\n");
+  for (unsigned b = 0; b < CB_BOUNDARY_COUNT; b++) {
+    uint32_t edge = 108u * boundary_values[b];
+    check(cb_choose_set(edge / 16u, 108u, boundary_values) == b + 1u - (edge % 16u != 0u),
+          "set below or at a boundary");
+    check(cb_choose_set((edge + 15u) / 16u, 108u, boundary_values) == b + 1u, "set at a boundary");
+    if (b > 0) check(boundary_values[b] > boundary_values[b - 1u], "boundaries not ascending");
+  }
 
   /* Register fields */
   printf("cb_regs_check: register fields\n");

@@ -78,6 +78,18 @@ def main():
         print(f"cb_regs_images: error: index lines {counts}")
         errors += 1
 
+    # The header's boundaries against the generated ones
+    print("cb_regs_images: boundaries", flush=True)
+    boundary_file = args.images / "boundaries.txt"
+    if not boundary_file.exists():
+        raise SystemExit(f"cb_regs_images: FAIL, no {boundary_file}")
+    want = [f"boundary {b + 1} {int(text)}"
+            for b, text in enumerate(boundary_file.read_text().split())]
+    got = run(args.binary, "--boundaries")
+    if got != want:
+        print(f"cb_regs_images: error: header boundaries {got}, generated {want}")
+        errors += 1
+
     # Compare every field of every committed image
     paths = sorted(args.images.glob("*.bin"))
     if not paths:
