@@ -491,6 +491,61 @@ Indices and quantizer
 LLR scale
    The sets and their boundaries assume that an input LLR of 8 steps stands for a log-likelihood ratio of 1, saturated at 127 (and -128 read as -127). A demapper that delivers another scale still gets correct decodes from every set, but the set choice, and with it the stop bits and termination thresholds, were calibrated at this scale and at LLRs 1 dB smaller (each LLR multiplied by 10^(-1/20)).
 
+Boundaries
+   You load the 15 boundaries that the table generator gives into ``BOUNDARY_SHADOW`` 1 to 15 before the commit that maps your sets. One list serves all four generated families, and the stop bits and termination thresholds of the generated images were calibrated with it, so other boundaries can stop correct decodes or let through noise-only candidates that these boundaries stop. ``sw/cb_regs.h`` holds the list as the initializer ``CB_BOUNDARY_VALUES``, and the generator writes it to ``images/boundaries.txt`` in the table folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - b
+     - boundary (1/16 of an LLR step)
+     - mean magnitude (8-bit LLR)
+   * - 1
+     - 70
+     - 4.38
+   * - 2
+     - 84
+     - 5.25
+   * - 3
+     - 104
+     - 6.50
+   * - 4
+     - 127
+     - 7.94
+   * - 5
+     - 155
+     - 9.69
+   * - 6
+     - 191
+     - 11.94
+   * - 7
+     - 239
+     - 14.94
+   * - 8
+     - 297
+     - 18.56
+   * - 9
+     - 383
+     - 23.94
+   * - 10
+     - 480
+     - 30.00
+   * - 11
+     - 609
+     - 38.06
+   * - 12
+     - 755
+     - 47.19
+   * - 13
+     - 936
+     - 58.50
+   * - 14
+     - 1160
+     - 72.50
+   * - 15
+     - 1437
+     - 89.81
+
 Rate recovery
    A core accumulates the candidate's E LLRs into N signed 10-bit values, as 3GPP TS 38.212 5.4.1 implies. With repetition (E >= N), LLR e_k adds into position k mod N. With puncturing, e_k goes to position k + N - E and positions below N - E are 0. With shortening, e_k goes to position k and positions from E up are +511. The value at position n then belongs to mother-code bit J(n), where J is the sub-block interleaver of 38.212 5.4.1.1.
 

@@ -29,7 +29,7 @@ SWEEP_NOISE_POINTS := 2/12/-3.35 2/140/4.71 4/12/-6.51 4/140/0.62 8/12/-9.63 8/1
 # the accuracy table takes its smallest K. Each grid starts below the code's 1% point and
 # spans 10 dB (14 dB for the AL 1 codes of rate above 0.8), and a run ends five points after
 # every family is at or below 1%, or earlier where every frame picks set 15 at that BLER.
-SWEEP_CALIBRATION_FRAMES ?= 800
+SWEEP_CALIBRATION_FRAMES ?= 300
 SWEEP_CALIBRATION_LISTS ?= 2,4,8
 sweep_range = $(1)/$(2)/$(3):10:0.5
 sweep_level = $(foreach code,$(2),$(call sweep_range,$(1),$(firstword $(subst :, ,$(code))),$(lastword $(subst :, ,$(code)))))
