@@ -300,7 +300,7 @@ Drain and clock gate
    ``cb_core_slice`` wraps ``cb_core`` with the drain state machine (``StOnline``, ``StDraining``, ``StOffline``, ``StWaking``, in the encoding of ``CORE_STATUS``) and a ``cb_clock_gate`` on ``clk_i``. The core runs on the gated clock. Pairs reach it only while the state is online, and ``pair_ready_o`` is low in every other state. A draining core closes its gate only in a cycle in which it holds no pair and its request, gather-done, result and release outputs are all low, because a gate closed during a hand-over would freeze the handshake with its valid high. While offline or waking, the outputs and the kill mask are masked. A wake-up opens the gate at once, and the core becomes online only when ``wake_ack_q``, a register on the gated clock that samples the waking state, has seen a clock edge. Waking therefore takes two cycles, and a bit cleared meanwhile is acted on after the core is back online.
 
 Rate recovery
-   ``cb_rrec`` issues one gather request a cycle while granted. Each returned beat is registered, then its up to 16 LLRs are rotated into the 16 lanes of the d-domain store (32 rows of 16 values, which a beat touches in at most two rows), the old values are read, and the sums are written in the next cycle. Two consecutive beats never touch the same value because N is at least 32, so the write of one beat overlaps the read of the next. Positions that no LLR reached read as 0 (puncturing) or +511 (shortening). The readout returns one row of 32 values in the d domain a cycle, selected from the store by a constant table per N and row that is built at elaboration from the sub-block pattern.
+   ``cb_rrec`` issues one gather request a cycle while granted. Each returned beat is registered, then its up to 16 LLRs are rotated into the 16 lanes of the d-domain store (32 rows of 16 values, which a beat touches in at most two rows), the old values are read, and the sums are written in the next cycle. Two consecutive beats never touch the same value because N is at least 32, so the write of one beat overlaps the read of the next. Positions that no LLR reached read as 0 (puncturing) or +511 (shortening). The readout returns one row of 32 values in the d domain a cycle, selected from the store by a constant table per N and row that is built at elaboration from the sub-block pattern. The rows of the pair's N are picked first, because N holds still for the whole readout, and the row number drives only the last select.
 
 Set choice and quantizer
    ``cb_quant`` has the states ``StIdle``, ``StSum``, ``StCompare``, ``StCount``, ``StDecide``, ``StStop`` and ``StPrepare``. The magnitudes of a beat are summed in one register stage and accumulated in the next. Boundaries are scaled by 108 ahead of time, and the comparison ``16 S >= B x E`` is made with a shift by the aggregation level.
@@ -310,16 +310,16 @@ Set choice and quantizer
    In ``StPrepare`` the image beats 0 to 62 are fetched, unless the idle table half already holds the same bank with the same load serial, and the values are quantized a row a cycle once row 0 (the thresholds) has arrived and recovery has finished. Beat 1 is fetched with the others to keep the row counter simple, and the table copy drops it. A value counts the thresholds T_1 to T_7 it reaches, or T_1 to T_3 with a 3-bit set. The value +511 of a shortened position gets magnitude 7 in both modes, whatever the thresholds.
 
 Code plan
-   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. The scan takes the code lengths and pre-freezing limits from a table indexed by n and the aggregation level, which is built at elaboration from the formulas of 3GPP TS 38.212, 5.3.1.2. It copies both fields when it starts and registers the table entry one cycle later, still a cycle before the first ranks are checked, so the build register and its buffer tree stay off the table. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. The size and class of the largest terminal node that starts at each leaf position are worked out from the info mask, and the sizes are registered before the walk begins, so each step of the walk only selects the size at its offset and adds it. The checkpoint marks and the last node are found by comparing the offset with the marked leaf above the node level, which needs no carry. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
+   ``cb_plan`` has the states ``StFree``, ``StSetup``, ``StScan``, ``StTree`` and ``StReady``. A request for the code that either half already holds (same A', PBCH flag and level) skips the build. Otherwise ``cb_plan_frozen`` walks the reliability sequence four ranks a cycle and takes the first K eligible channels, dropping pre-frozen positions, while ``cb_plan_info`` streams the interleaving pattern four entries a cycle into the idle info map. The scan takes the code lengths and pre-freezing limits from a table indexed by n and the aggregation level, which is built at elaboration from the formulas of 3GPP TS 38.212, 5.3.1.2. It copies both fields when it starts and registers the table entry one cycle later, still a cycle before the first ranks are checked, so the build register and its buffer tree stay off the table. ``cb_plan_tree`` then classifies the nodes with a tree of pattern matches over all levels (rate-1, repetition and SPC up to 32 leaves) and writes one schedule entry a cycle. The size and class of the largest terminal node that starts at each leaf position are worked out from the info mask, and both are registered before the walk begins, so each step of the walk only selects the node at its offset and adds its size. The checkpoint marks and the last node are found by comparing the offset with the marked leaf above the node level, which needs no carry. A build is asserted to take under 600 cycles, and the largest schedule of a valid code has 50 entries. Each half also holds the code class 3(n - 7) + r of its code, which is worked out from n and K while the scan runs.
 
 PE array
-   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. A PE decodes both magnitudes to one-hot first. The sign bit and the magnitude of a pick a row of eight entries, and the magnitude of b picks the entry, so each select line of the index memory drives only a few gates. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. A 3-bit set uses the same tables and lookups as a 4-bit set, and nothing is clamped. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory. The top level is recognized by a depth of one, which the sequencer registers, so the plan's code size is not in front of the channel select.
+   ``cb_pe`` executes one operation a cycle for all active paths. An operation is an f or a g at one level and one chunk of up to 32 entries. Each lane (``cb_pe_lane``) makes one lookup for each of its 32 PEs in a table of 2 x 64 entries, indexed by one sign bit and the magnitude pair. A PE decodes both magnitudes to one-hot and then their pair, so each select line of the index memory drives only a few gates. It reads the entry of the pair in both halves of the table and picks one with the sign bit last, because the sign bit depends on both signs and the partial sum, which arrive last. For a g operation the table is the g table of the depth and the sign bit is the agreement of the signs of a, b and the partial sum. For an f operation the f magnitudes are placed in both halves of the table with the half number as the sign, and the sign bit is that of a x b, so the entry already holds the f result. The merged table is formed once for all lanes, on the table side of the LUTs. A 3-bit set uses the same tables and lookups as a 4-bit set, and nothing is clamped. The result is written into the path's own copy of the index memory at the operation's level and into the lane's result register, which the path unit reads in the next cycle. Operations at the top level read the channel memory directly, the others read the parent level of the index memory. The top level is recognized by a depth of one, which the sequencer registers, so the plan's code size is not in front of the channel select.
 
 Table copy
    ``cb_pe_tcopy`` keeps two halves, each with the f and g tables of the nine depths and the used 864 bits of the tail block (nine metric tables and the thresholds of the nine code classes). The mode flag, the quantizer thresholds and the stop bits are used only in ``cb_quant``, so beats 0 and 1 are dropped here. The halves are not selected on reading. Writes go to the idle registers, and the swap pulse exchanges the contents of the two halves, so that the tables reach the LUTs straight from registers. A write in the swap cycle lands in the half that becomes active. An operation at level λ reads the tables of depth n - λ. The sequencer registers this depth (``op_depth_q``) beside the operation's level, so the table select in front of the LUTs decodes a register as it did with the level. Because every half holds the metric tables of all depths and the thresholds of all classes, a copy that is skipped for the same bank and load serial is right for a pair of any code class.
 
 Index memory and lazy copy
-   ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
+   ``cb_pe_imem`` keeps one copy of levels 1 to 8 (510 indices) per path and one 3-bit pointer per path and level. A path reads a level through its pointer and writes only its own copy, setting its pointer to itself. The level to read is selected by a one-hot of the operation level that the sequencer registers beside the level (``level_hot_q``), so the wide select tree starts at a register. A fork copies the parents' pointers in one cycle, and no index is moved. Because a path writes its own copy while other paths may still point at it, an assertion tracks stale pointers and rows not written in the current decode, and fails on any read through them.
 
 Sequencer
    ``cb_path_ctrl`` walks the node schedule with the states ``StIdle``, ``StIssue``, ``StResult``, ``StSort``, ``StApply``, ``StZero``, ``StDrain``, ``StSelect``, ``StRead`` and ``StDone``. For each node it issues the operations from the first g after the previous node down to the node's level (``StIssue``). Rate-0 nodes add penalty sums chunk by chunk, with the partial sum pipelined by one cycle, and commit without a fork. Leaf and repetition nodes form 16 candidates from the two half-lane penalty sums of ``cb_path_pen``, added beside the base metric, and make one fork step. Rate-1 and SPC nodes make up to L - 1 (rate-1) or min(L, node size) - 1 (SPC) fork steps, each through the sorter. The first step needs only the two smallest magnitudes and the parity of each path, which ``cb_path_rank`` finds in the cycle the node's indices arrive. It counts the magnitudes and takes the parity over each of the six spans of 1 to 32 positions and picks the node's span last, so the lane mask is not in front of the counts. The order of the 8 least reliable positions, with their costs and the parity-corrected decisions, arrives two cycles later, during the first sort, and serves the later steps. Every fork step takes at most 4 cycles.
@@ -332,7 +332,7 @@ Sequencer
       * - module
         - contents
       * - ``cb_path_ctrl_walk``
-        - node index, leaf offset and info position of the walk, the operation's level, chunk and depth, the lane masks and the registered node level
+        - node index, leaf offset and info position of the walk, the operation's level (also one-hot), chunk and depth, the lane masks and the registered node level
       * - ``cb_path_ctrl_child``
         - the partial sums and flip costs of the children of every slot
       * - ``cb_path_ctrl_best``
@@ -366,9 +366,7 @@ The block has one clock. Each core slice gates it for its own core through ``cb_
 Timing and area
 ---------------
 
-The synthesis guide in the ``syn`` folder lists the cells, registers, area and slacks of every unit and of both builds, each with the ``make synth`` call that measured it. The penalty sums of ``cb_path_pen`` are registered per half of the 32 lanes and added in the sorter's first stage. The plan tree registers the node size of every leaf position ahead of its walk, the CRC checks the eight lanes of a window side by side, and the index memory decodes its pointers to copies ahead of the level select.
-
-Three further changes shortened the core without changing any cycle count. The plan drives its code fields from a register instead of a half select, which had been in front of the CRC update. The table copy exchanges its halves on a swap, so no half select lies on the index path of the PE lanes. Each PE makes one lookup in a merged f and g table, which also removed the separate f lookups and about 9 % of the core's cells. Three more followed, again with every cycle count kept. The PE lanes decode their magnitudes to one-hot before the lookup, and the index memory's channel select follows the registered operation depth. The sequencer registers the children of every path while the sorter runs, so a fork step only selects them. The order unit picks the node's lane span after its counts instead of masking the positions first. In the plain report of ``make synth TOP=cb_core SYNTH_BUILD=default`` the whole core now meets the clock with 136 ps. Its worst path runs from the operation level of the sequencer through the index memory and a lane lookup back into the index memory. With the stop read and without the 3-bit clamp, the same call gives 492,617 cells, 69,855 registers and an area of 68,816 µm², and the core meets the clock with 45 ps on the same path (18 ps by the layout estimate). No layout has been run.
+The guide Synthesis and layout, in the ``syn`` folder, lists the cells, registers, area and slacks of every unit and of both builds with the ``make synth`` call that measured each, and the layout results unit by unit. Its section Closing the plain report describes the changes that shortened the worst paths, such as the registered half sums of ``cb_path_pen``, the one-hot selects of the PE lanes and the index memory, and the side-by-side CRC checks. None of them changed a result or a cycle count.
 
 The decoder cycle counts below were measured in simulation. They are the record's cycle count, from the first operation to the result.
 
