@@ -62,10 +62,11 @@ include $(TEST_MK)
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS)) $(TESTS)
 
-# Under -j, make starts jobs in the order in which it meets them and comes back to a
-# waiting target only later, so the longest chains (the coverage builds and the proofs) are
-# listed first
-ci: coverage formal rom format lint elab test
+# Under -j, make starts jobs in the order in which it meets them, so the longest chains are
+# named first: the large and then the small coverage build with the shares of their sets,
+# the mutants, the longest proofs and the clock-gate cell run of the core slice
+ci: top-cov-large top-cov-a top-cov-b mutants formal-tbl-prove formal-rob-prove core-slice-icg \
+  coverage formal rom format lint elab test
 
 # Fail at once on a missing tool
 tools-check:

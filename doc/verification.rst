@@ -222,9 +222,9 @@ Dropping the 4 KB limit from the burst size in ``cb_out`` is not caught by the t
 Verilator build and coverage
 ----------------------------
 
-The simulator counts no line coverage, so the top-level testbench is also built with Verilator, and CI runs the top-level sets there. Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. The C++ is compiled at ``-O1``. Under ``make -j`` the compile takes its jobs from the calling make, and otherwise ``TOP_VERILATOR_JOBS`` (2) sets them. ``make top-verilator`` builds ``TOP_BUILD`` without coverage and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others).
+The simulator counts no line coverage, so the top-level testbench is also built with Verilator, and CI runs the top-level sets there. Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. The C++ is compiled at ``-O1``, except the code that runs only at time zero (the files that Verilator marks as slow), which is compiled without optimization because that takes about a quarter less compile time. Under ``make -j`` the compile takes its jobs from the calling make, and otherwise ``TOP_VERILATOR_JOBS`` (2) sets them. ``make top-verilator`` builds ``TOP_BUILD`` without coverage and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others).
 
-``make coverage`` builds the small and the large testbench with ``--coverage-line --coverage-user`` and runs the three CI sets, one run each.
+``make coverage`` builds the small and the large testbench with ``--coverage-line --coverage-user``, once each, and runs the three CI sets in shares. Each share is a simulator process of its own with a data file of its own, so that ``make -j`` spreads a set over several jobs and no single run holds up the others. ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` run every share of their set, and a single share runs as ``top-cov-<set>-<n>`` (``top-cov-large-2``, for example).
 
 .. list-table::
    :header-rows: 1
@@ -232,19 +232,25 @@ The simulator counts no line coverage, so the top-level testbench is also built 
    * - target
      - build
      - tests
-   * - ``top-cov-a``
-     - small
-     - ``TOP_TESTS_A``
-   * - ``top-cov-b``
-     - small
-     - ``TOP_TESTS_B``, 6 random jobs
+     - shares
    * - ``top-cov-large``
      - large
      - ``TOP_TESTS_LARGE``, 6 random jobs
+     - SHARES_LARGE
+   * - ``top-cov-a``
+     - small
+     - ``TOP_TESTS_A``
+     - SHARES_A
+   * - ``top-cov-b``
+     - small
+     - ``TOP_TESTS_B``, 6 random jobs
+     - SHARES_B
 
-These runs are the top-level tests of ``make ci``. Each passes ``+verilator+error+limit+1000``, because Verilator otherwise stops at the first ``$error``. A run fails unless it exits with status 0, prints a PASS line for every test of its set, prints no ``%Error`` or ``%Fatal`` line (every failed assertion prints one) and writes its data file. Its log is ``build/toptb/coverage/<run>.log``. A build is made again only when an RTL or testbench source or one of its flags changes.
+Every share but the last names its tests (``TOP_COV_large_1`` and so on in ``dv/tb/top/test.mk``), and the last share of a set runs every test of the set that no other share names. A test added to a set therefore always runs, in the last share, until it is moved. The tests of a share run in the order of their set. The shares were balanced by the run time of each test and are listed longest first, so that make starts them first. To balance them again, you move names between shares. Each result line shows the seconds since its share started, and each share's pass line gives its wall and user time.
 
-The target then merges the three data files and runs ``dv/coverage/coverage_report.py``, which prints and writes ``build/toptb/coverage/report.txt`` in three sections: lines and branches by unit and in total, the exclusions, and the cover points. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted. The target fails when a run fails, when the line or the branch total is below 90 %, or when a section cannot be made (no data, an exclusion that matches no counted line, a listed cover point that is not in the data). The annotated sources are written to ``build/toptb/coverage/annotated``.
+These runs are the top-level tests of ``make ci``. Each passes ``+verilator+error+limit+1000``, because Verilator otherwise stops at the first ``$error``. A share fails unless it exits with status 0, prints a PASS line for every one of its tests, prints no ``%Error`` or ``%Fatal`` line (every failed assertion prints one) and writes its data file. A share without tests fails too. Its log is ``build/toptb/coverage/<set>-<n>.log``. A build is made again only when an RTL or testbench source or one of its flags changes.
+
+The target then merges the data files of every share and runs ``dv/coverage/coverage_report.py``, which prints and writes ``build/toptb/coverage/report.txt`` in three sections: lines and branches by unit and in total, the exclusions, and the cover points. Lines are the source lines of the lcov file. Branches are the if, else, conditional-operator, case-item and else-if points, each counted once over all instances of both builds. The testbench and the RAM macro models are not counted. The target fails when a share fails, when the line or the branch total is below 90 %, or when a section cannot be made (no data, an exclusion that matches no counted line, a listed cover point that is not in the data). The annotated sources are written to ``build/toptb/coverage/annotated``.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with its file and the reason. A row excludes the lines from ``function`` to ``endfunction``. The nine rows are constant functions that build ROM tables at elaboration (in ``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``, ``cb_path_crc`` and ``cb_tbl``) or are called only by such functions. They run before time zero, so no test can reach their lines.
 
@@ -540,7 +546,7 @@ Three of the new rows first failed in ways that were not a kill. The LLR ingest 
 Make targets
 ------------
 
-``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``, in that order of start, so that the longest chains (the two Verilator builds and the proofs) start first under ``make -j``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
+``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
 On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed in 50 minutes 47 seconds on four jobs (3,045 s for ``make ci``, 117 minutes of processor time), while a second ``.ci/run`` pinned to two other cores (``taskset -c 6,7``) shared the 8-core machine. That run, on commit 5325046, which differs only in documents, passed in 70 minutes 30 seconds on two jobs (4,223 s for ``make ci``). The long pole is ``top-cov-large``: the large coverage build, which Verilator writes as some 250 C++ files, followed by the 29 tests of the large set in one run. The half-hour aim is not met. An earlier run of the CI branch pinned to two cores on a heavily loaded machine stopped at a failure after 40 minutes, before the top-level sets had run.
 
@@ -599,10 +605,10 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
      - the core testbench on 18 noiseless and 60 noise-only candidates at level 8, A = 140, L = 8, with the committed ib4 sets, reporting the noise-only cycle share
      - yes
    * - ``top-cov-a``, ``top-cov-b``, ``top-cov-large``
-     - the top-level CI sets of both builds under Verilator with coverage
+     - the top-level CI sets of both builds under Verilator with coverage, each in several shares
      - yes
    * - ``coverage``
-     - the three runs above, then the line, branch and cover point report
+     - the shares of the three sets above, then the line, branch and cover point report
      - yes
    * - ``formal``
      - the proofs and their harness simulations

@@ -115,7 +115,11 @@ TOP_VERILATOR_JOBS ?= 2
 TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -fno-inline-funcs --x-assign fast \
   --output-split 20000 --output-split-cfuncs 2000
-TOP_VERILATOR_CFLAGS := -std=c++17 -O1
+TOP_VERILATOR_CFLAGS := -std=c++17
+
+# Compile the code that runs once at time zero (Verilator's slow files) without optimization,
+# which saves a quarter of its compile time, and the rest at -O1
+TOP_VERILATOR_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 TOP_COVERAGE_FLAGS := --coverage-line --coverage-user
 
 # Random start state of every register and memory, testbench included, drawn from SEED.
@@ -136,8 +140,8 @@ define top_verilate
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(3) --top-module cb_top_tb $(addprefix -G,$(PARAMS_$(2))) \
 	  -F $(TOP_TB)/cb_top_tb.f $(abspath $(TOP_TB_DPI)) -CFLAGS '$(TOP_VERILATOR_CFLAGS)' \
 	  -Mdir $(1) -o Vcb_top_tb > $(1)/verilate.log
-	+$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk $(top_compile_jobs) Vcb_top_tb \
-	  > $(1)/compile.log
+	+$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk $(top_compile_jobs) \
+	  $(TOP_VERILATOR_OPT) Vcb_top_tb > $(1)/compile.log
 endef
 
 TOP_VERILATOR_DIR := $(TOP_TB_BUILD)/verilator-$(TOP_BUILD)
@@ -155,7 +159,7 @@ TOP_COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/include/*.svh rtl/*.f) \
 
 # Write each build's flags when they change, while the makefiles are read. A rule of its
 # own would be a job that make -j runs ahead of the build and then passes over.
-top_coverage_flags = $(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$(1))
+top_coverage_flags = $(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$(1)) $(TOP_VERILATOR_OPT)
 $(foreach build,small large,$(shell mkdir -p $(TOP_COVERAGE_DIR)/$(build) && \
   echo '$(call top_coverage_flags,$(build))' | cmp -s - $(TOP_COVERAGE_DIR)/$(build)/flags \
   || echo '$(call top_coverage_flags,$(build))' > $(TOP_COVERAGE_DIR)/$(build)/flags))
@@ -164,18 +168,22 @@ $(TOP_COVERAGE_DIR)/%/Vcb_top_tb: $(TOP_COVERAGE_SOURCES) $(TOP_COVERAGE_DIR)/%/
 	@echo "coverage: building the $* testbench with coverage"
 	$(call top_verilate,$(TOP_COVERAGE_DIR)/$*,$*,$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS))
 
-# Run one CI set with coverage and fail on a failed test, an error or a missing result:
-# run name, build, tests, extra plusargs. Only a run that passes keeps its data file.
+# Run one share of a CI set with coverage and fail on a failed test, an error or a missing
+# result: run name, build, tests, extra plusargs. Only a run that passes keeps its data file.
 top_comma := ,
+top_space := $(subst ,, )
 
 define top_cov_run
-	@echo "test: top-level set $(1) ($(2) build) under Verilator with coverage, seed $(SEED)"
-	@rm -f $(TOP_COVERAGE_DIR)/$(1).dat $(TOP_COVERAGE_DIR)/$(1).run.dat
-	@{ status=0; \
-	  $(TOP_COVERAGE_DIR)/$(2)/Vcb_top_tb $(TOP_RANDOM_ARGS) +verilator+error+limit+1000 \
+	@echo "test: top-level share $(1) ($(2) build) under Verilator with coverage, seed $(SEED)"
+	@rm -f $(TOP_COVERAGE_DIR)/$(1).dat $(TOP_COVERAGE_DIR)/$(1).run.dat $(TOP_COVERAGE_DIR)/$(1).time
+	@[ -n "$(3)" ] || { echo "top: share $(1) FAIL, no tests left in it"; exit 1; }
+	@TIMEFORMAT='%0R s wall, %0U s user'; \
+	{ time { status=0; \
+	  stdbuf -oL $(TOP_COVERAGE_DIR)/$(2)/Vcb_top_tb $(TOP_RANDOM_ARGS) +verilator+error+limit+1000 \
 	    $(TOP_TB_ARGS) +tests=$(3) $(4) +verilator+coverage+file+$(TOP_COVERAGE_DIR)/$(1).run.dat \
 	    2>&1 || status=$$?; echo "exit status $$status"; } \
-	  | tee $(TOP_COVERAGE_DIR)/$(1).log | grep --line-buffered -E '^top: [a-z0-9_]+ (PASS|FAIL)' || true
+	  | tee $(TOP_COVERAGE_DIR)/$(1).log | { grep --line-buffered -E '^top: [a-z0-9_]+ (PASS|FAIL)' \
+	  || true; } | while read -r line; do echo "$$line ($(1), $$SECONDS s)"; done; } 2> $(TOP_COVERAGE_DIR)/$(1).time
 	@status=$$(sed -n 's/^exit status //p' $(TOP_COVERAGE_DIR)/$(1).log); \
 	missing=""; \
 	for test in $(subst $(top_comma), ,$(3)); do \
@@ -184,34 +192,78 @@ define top_cov_run
 	errors=$$(grep -cE '%Error|%Fatal|^(ERROR|FATAL)' $(TOP_COVERAGE_DIR)/$(1).log || true); \
 	if [ "$$status" != 0 ] || [ -n "$$missing" ] || [ $$errors != 0 ] \
 	   || [ ! -s $(TOP_COVERAGE_DIR)/$(1).run.dat ]; then \
-	  echo "top: set $(1) FAIL, exit status $$status, $$errors error lines, not passed:$${missing:- none}"; \
+	  echo "top: share $(1) FAIL, exit status $$status, $$errors error lines, not passed:$${missing:- none}"; \
 	  grep -m 20 -E '%Error|%Fatal|^(ERROR|FATAL)' $(TOP_COVERAGE_DIR)/$(1).log || true; \
 	  echo "top: log in $(TOP_COVERAGE_DIR)/$(1).log"; \
 	  exit 1; \
 	fi; \
 	mv $(TOP_COVERAGE_DIR)/$(1).run.dat $(TOP_COVERAGE_DIR)/$(1).dat; \
-	echo "top: set $(1) passed, $(words $(subst $(top_comma), ,$(3))) tests"
+	echo "top: share $(1) passed, $(words $(subst $(top_comma), ,$(3))) tests in $$(tail -1 $(TOP_COVERAGE_DIR)/$(1).time)"
 endef
 
-top-cov-a: $(TOP_COVERAGE_DIR)/small/Vcb_top_tb top-images
-	$(call top_cov_run,a,small,$(TOP_TESTS_A),)
+# CI sets under coverage: build, tests and plusargs of each, longest set first
+TOP_COV_SETS := large a b
+TOP_COV_BUILD_large := large
+TOP_COV_TESTS_large = $(TOP_TESTS_LARGE)
+TOP_COV_ARGS_large := +random_jobs=6
+TOP_COV_BUILD_a := small
+TOP_COV_TESTS_a = $(TOP_TESTS_A)
+TOP_COV_ARGS_a :=
+TOP_COV_BUILD_b := small
+TOP_COV_TESTS_b = $(TOP_TESTS_B)
+TOP_COV_ARGS_b := +random_jobs=6
 
-top-cov-b: $(TOP_COVERAGE_DIR)/small/Vcb_top_tb top-images
-	$(call top_cov_run,b,small,$(TOP_TESTS_B),+random_jobs=6)
+# Shares of each set, each run as a simulator process of its own, so that make -j spreads a
+# set over several jobs. Every share but the last names its tests, and the last takes every
+# test of the set that no other share names, so a test added to a set always runs. The
+# shares were balanced by the measured run time of each test, and the longest come first so
+# that make starts them first.
+TOP_COV_SHARES_large := 1 2 3 4 5 6 7
+TOP_COV_large_1 := deadline_reuse stop_commit tbl_beats
+TOP_COV_large_2 := random reset ring_space code_first deadline_stall
+TOP_COV_large_3 := smoke claim_order stop_abort stop_forced mode_alternate
+TOP_COV_large_4 := dci invalid deadline_edges deadline_queue stop_backpressure
+TOP_COV_large_5 := abort_active code_mix deadline_drain tbl_banks
+TOP_COV_large_6 := back_to_back abort_sweep code_class deadline_dispatch
+TOP_COV_SHARES_a := 1 2 3
+TOP_COV_a_1 := abort_active code_mix deadline_edges
+TOP_COV_a_2 := dci deadline_queue claim_order stop_abort
+TOP_COV_SHARES_b := 1 2 3
+TOP_COV_b_1 := random throughput code_first
+TOP_COV_b_2 := drain deadline_dispatch stop_commit
 
-top-cov-large: $(TOP_COVERAGE_DIR)/large/Vcb_top_tb top-images
-	$(call top_cov_run,large,large,$(TOP_TESTS_LARGE),+random_jobs=6)
+# Tests of a share, in the order of its set: set, share
+top_words = $(subst $(top_comma), ,$(1))
+top_named = $(foreach share,$(filter-out $(lastword $(TOP_COV_SHARES_$(1))),$(TOP_COV_SHARES_$(1))),\
+  $(TOP_COV_$(1)_$(share)))
+top_share_tests = $(subst $(top_space),$(top_comma),$(strip \
+  $(if $(filter $(2),$(lastword $(TOP_COV_SHARES_$(1)))),\
+    $(filter-out $(call top_named,$(1)),$(call top_words,$(TOP_COV_TESTS_$(1)))),\
+    $(filter $(TOP_COV_$(1)_$(2)),$(call top_words,$(TOP_COV_TESTS_$(1)))))))
 
-# Merge the three sets and report lines and branches by unit, the exclusions and the cover
+TOP_COV_RUNS := $(foreach set,$(TOP_COV_SETS),$(addprefix $(set)-,$(TOP_COV_SHARES_$(set))))
+
+# Rules of a set and its shares: set
+define top_cov_set
+$(addprefix top-cov-$(1)-,$(TOP_COV_SHARES_$(1))): top-cov-$(1)-%: \
+  $(TOP_COVERAGE_DIR)/$(TOP_COV_BUILD_$(1))/Vcb_top_tb top-images
+	$$(call top_cov_run,$(1)-$$*,$(TOP_COV_BUILD_$(1)),$$(call top_share_tests,$(1),$$*),$(TOP_COV_ARGS_$(1)))
+
+top-cov-$(1): $(addprefix top-cov-$(1)-,$(TOP_COV_SHARES_$(1)))
+	@echo "top: set $(1) passed, $$(words $$(call top_words,$$(TOP_COV_TESTS_$(1)))) tests in $(words $(TOP_COV_SHARES_$(1))) runs"
+endef
+$(foreach set,$(TOP_COV_SETS),$(eval $(call top_cov_set,$(set))))
+.PHONY: $(addprefix top-cov-,$(TOP_COV_RUNS))
+
+# Merge every share and report lines and branches by unit, the exclusions and the cover
 # points of the test plan
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_DIR := dv/coverage
-COVERAGE_RUNS := a b large
 
-coverage: $(addprefix top-cov-,$(COVERAGE_RUNS))
-	@echo "coverage: merging $(COVERAGE_RUNS)"
+coverage: $(addprefix top-cov-,$(TOP_COV_SETS))
+	@echo "coverage: merging $(words $(TOP_COV_RUNS)) runs ($(TOP_COV_RUNS))"
 	$(VERILATOR_COVERAGE) --write $(TOP_COVERAGE_DIR)/merged.dat \
-	  $(addprefix $(TOP_COVERAGE_DIR)/,$(addsuffix .dat,$(COVERAGE_RUNS)))
+	  $(addprefix $(TOP_COVERAGE_DIR)/,$(addsuffix .dat,$(TOP_COV_RUNS)))
 	$(VERILATOR_COVERAGE) --write-info $(TOP_COVERAGE_DIR)/merged.info $(TOP_COVERAGE_DIR)/merged.dat
 	@rm -rf $(TOP_COVERAGE_DIR)/annotated
 	$(VERILATOR_COVERAGE) --annotate $(TOP_COVERAGE_DIR)/annotated --annotate-min 1 \
