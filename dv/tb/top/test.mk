@@ -134,14 +134,20 @@ TOP_RANDOM_ARGS = $(if $(filter 1,$(TOP_RANDOM_INIT)),+verilator+rand+reset+2) +
 # Take compile jobs from the calling make's job slots when it has them
 top_compile_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(TOP_VERILATOR_JOBS))
 
-# Verilate and compile: folder, build, extra flags
+# Compile jobs of each coverage build. They run beside make's own jobs instead of taking its
+# slots, because under the job server the large build, the longest chain of make ci, was
+# left with one slot while short tests held the others.
+TOP_COVERAGE_COMPILE_JOBS ?= 4
+
+# Verilate and compile: folder, build, extra flags, and the job count of a compile that runs
+# outside make's job slots (empty: take them from make)
 define top_verilate
 	@mkdir -p $(1)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(3) --top-module cb_top_tb $(addprefix -G,$(PARAMS_$(2))) \
 	  -F $(TOP_TB)/cb_top_tb.f $(abspath $(TOP_TB_DPI)) -CFLAGS '$(TOP_VERILATOR_CFLAGS)' \
 	  -Mdir $(1) -o Vcb_top_tb > $(1)/verilate.log
-	+$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk $(top_compile_jobs) \
-	  $(TOP_VERILATOR_OPT) Vcb_top_tb > $(1)/compile.log
+	+$(if $(4),MAKEFLAGS= )$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk \
+	  $(if $(4),-j $(strip $(4)),$(top_compile_jobs)) $(TOP_VERILATOR_OPT) Vcb_top_tb > $(1)/compile.log
 endef
 
 TOP_VERILATOR_DIR := $(TOP_TB_BUILD)/verilator-$(TOP_BUILD)
@@ -166,7 +172,8 @@ $(foreach build,small large,$(shell mkdir -p $(TOP_COVERAGE_DIR)/$(build) && \
 
 $(TOP_COVERAGE_DIR)/%/Vcb_top_tb: $(TOP_COVERAGE_SOURCES) $(TOP_COVERAGE_DIR)/%/flags
 	@echo "coverage: building the $* testbench with coverage"
-	$(call top_verilate,$(TOP_COVERAGE_DIR)/$*,$*,$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS))
+	$(call top_verilate,$(TOP_COVERAGE_DIR)/$*,$*,$(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS),\
+	  $(TOP_COVERAGE_COMPILE_JOBS))
 
 # Run one share of a CI set with coverage and fail on a failed test, an error or a missing
 # result: run name, build, tests, extra plusargs. Only a run that passes keeps its data file.
