@@ -548,7 +548,31 @@ Make targets
 
 ``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
-On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed in 50 minutes 47 seconds on four jobs (3,045 s for ``make ci``, 117 minutes of processor time), while a second ``.ci/run`` pinned to two other cores (``taskset -c 6,7``) shared the 8-core machine. That run, on commit 5325046, which differs only in documents, passed in 70 minutes 30 seconds on two jobs (4,223 s for ``make ci``). The long pole is ``top-cov-large``: the large coverage build, which Verilator writes as some 250 C++ files, followed by the 29 tests of the large set in one run. The half-hour aim is not met. An earlier run of the CI branch pinned to two cores on a heavily loaded machine stopped at a failure after 40 minutes, before the top-level sets had run.
+On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed in 50 minutes 47 seconds on four jobs (3,045 s for ``make ci``, 117 minutes of processor time), while a second ``.ci/run`` pinned to two other cores (``taskset -c 6,7``) shared the 8-core machine. That run, on commit 5325046, which differs only in documents, passed in 70 minutes 30 seconds on two jobs (4,223 s for ``make ci``). In those runs the long pole was ``top-cov-large``: the large coverage build, which Verilator writes as some 250 C++ files, followed by the 29 tests of the large set in one run. An earlier run of the CI branch pinned to two cores on a heavily loaded machine stopped at a failure after 40 minutes, before the top-level sets had run.
+
+``make -j4 ci`` on commit 8c3a3c8 (seed 1, top-level runs from zero contents), on an empty build folder, passed in 66 minutes 41 seconds with 113 minutes of processor time. Other jobs held the 8-core machine at a load average of 12 to 25 throughout, so that time is no measure of CI on an idle machine. The processor times of the longest jobs are in the table below. The large build took 16 minutes in Verilator and 32 minutes to compile, mostly on a single job while short tests held the other slots, so the coverage builds now compile on jobs of their own. Note also that make starts a target whose prerequisites finish during its pass over the targets only on its next pass, so in that run the small shares started 8 minutes after their build and ``core-slice-icg`` 14 minutes after its pair sequence, once every short test had been started. The half-hour aim on an idle machine is not yet shown by a run of this layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - processor time
+   * - large coverage build (Verilator, then compile)
+     - 262 s, then 1,155 s
+   * - small coverage build (Verilator, then compile)
+     - 75 s, then 415 s
+   * - ``top-cov-large``, 7 shares
+     - 68 s to 228 s each, 1,360 s in all
+   * - ``top-cov-a`` and ``top-cov-b``, 3 shares each
+     - 41 s to 144 s each, 491 s in all
+   * - ``mutants`` (two processes)
+     - 1,216 s
+   * - ``formal-tbl-prove``, ``formal-rob-prove``, ``formal-sort-paths4``
+     - 391 s, 316 s, 95 s
+   * - ``core-slice-icg`` (two threads)
+     - 269 s
+   * - merge and report of ``coverage``
+     - 4 s
 
 .. list-table::
    :header-rows: 1

@@ -233,11 +233,11 @@ TOP_COV_large_4 := dci invalid deadline_edges deadline_queue stop_backpressure
 TOP_COV_large_5 := abort_active code_mix deadline_drain tbl_banks
 TOP_COV_large_6 := back_to_back abort_sweep code_class deadline_dispatch
 TOP_COV_SHARES_a := 1 2 3
-TOP_COV_a_1 := abort_active code_mix deadline_edges
-TOP_COV_a_2 := dci deadline_queue claim_order stop_abort
+TOP_COV_a_1 := abort_active code_mix deadline_edges dci stop_forced
+TOP_COV_a_2 := stop_abort deadline_queue claim_order doorbell
 TOP_COV_SHARES_b := 1 2 3
-TOP_COV_b_1 := random throughput code_first
-TOP_COV_b_2 := drain deadline_dispatch stop_commit
+TOP_COV_b_1 := random throughput code_first dci3
+TOP_COV_b_2 := stop_commit drain deadline_dispatch stop_backpressure
 
 # Tests of a share, in the order of its set: set, share
 top_words = $(subst $(top_comma), ,$(1))
