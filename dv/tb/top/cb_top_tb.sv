@@ -124,13 +124,31 @@ module cb_top_tb #(
 
   // Clock and resets
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic peer_rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic peer_rst_n = 1'b1;
   longint unsigned cycle = 0;
   int epoch = 0;
   int unsigned since_release = 0;
 
   always #(ClockPeriodNs / 2.0) clk = ~clk;
+
+  // Start the synchronized reset high and drop both resets after time zero, so that every
+  // register started from random contents sees the falling edge of its asynchronous reset. A
+  // synchronizer that starts low gives the units no edge, and the simulator then applies their
+  // reset only at their first clock edge, which for a gated core is a cycle later. The netlist
+  // has no register of that name.
+  initial begin
+`ifndef CB_NETLIST_NUM_CORES
+    force u_dut.u_reset_sync.sync_q = '1;
+    #0.25;
+    release u_dut.u_reset_sync.sync_q;
+    #0.25;
+`else
+    #0.5;
+`endif
+    rst_n = 1'b0;
+    peer_rst_n = 1'b0;
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
