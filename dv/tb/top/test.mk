@@ -12,7 +12,7 @@ TOP_TB_ARGS = +images=$(TOP_TB_IMAGES) +frames=$(TOP_TB_FRAMES) +code_frames=$(T
 # Testbench parameters of each build, from the build list of the top-level Makefile
 TOP_BUILD ?= small
 top_params = $(addprefix -G ,$(PARAMS_$(1)))
-top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $(call top_params,$(1)))
+top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $(call top_params,$(1)),$(call random_start,cb_top))
 
 # CI sets, the small one split in two runs that make -j2 can overlap
 TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort,regs_abort,owed,tag_reuse,refusal_order,abort_active,code_mix,deadline_edges,deadline_queue,claim_order,stop_mix,stop_forced,stop_abort,tbl_banks
@@ -119,11 +119,8 @@ TOP_VERILATOR_CFLAGS := -std=c++17 -O1
 TOP_COVERAGE_FLAGS := --coverage-line --coverage-user
 
 # Random start state of every register and memory, testbench included, drawn from SEED.
-# The top-level runs start from zero by default. Verilator applies no asynchronous reset that
-# is already low at time zero until the first clock edge, and where the reset synchronizer
-# starts at 0 the units see no falling edge, so their random outputs reach the port checks at
-# that edge. TOP_RANDOM_INIT=1 starts them random.
-TOP_RANDOM_INIT ?= 0
+# TOP_RANDOM_INIT=0 starts the top-level runs under Verilator at zero instead.
+TOP_RANDOM_INIT ?= $(RANDOM_INIT)
 TOP_RANDOM_FLAGS := $(if $(filter 1,$(TOP_RANDOM_INIT)),--x-initial unique)
 TOP_RANDOM_ARGS = $(if $(filter 1,$(TOP_RANDOM_INIT)),+verilator+rand+reset+2) +verilator+seed+$(SEED)
 
