@@ -46,9 +46,7 @@ NETLIST_SIM_TESTS_small ?= smoke,dci,reset,regs
 NETLIST_SIM_TESTS_large ?= smoke,reset,regs
 NETLIST_SIM_TESTS ?= $(NETLIST_SIM_TESTS_$(NETLIST_SIM_BUILD))
 NETLIST_SYN_THREADS ?= 2
-NETLIST_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_netlist.v
 netlist_comma := ,
-NETLIST_LOG := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_$(subst $(netlist_comma),_,$(NETLIST_SIM_TESTS)).log
 NETLIST_SOURCES := rtl/cb.f $(wildcard rtl/*/*.sv rtl/include/*.svh) $(SDC) tools/synth.tcl
 
 # Folder of a synthesis run of the build made elsewhere, holding cb_top.v
@@ -56,6 +54,12 @@ NETLIST_SOURCES := rtl/cb.f $(wildcard rtl/*/*.sv rtl/include/*.svh) $(SDC) tool
 NETLIST_FROM_small ?=
 NETLIST_FROM_large ?=
 NETLIST_FROM ?= $(NETLIST_FROM_$(NETLIST_SIM_BUILD))
+
+# Files of a given netlist are named apart, so that a later run on the netlist of this
+# work tree never takes one of them for its own
+NETLIST_NAME := cb_top_$(NETLIST_SIM_BUILD)$(if $(strip $(NETLIST_FROM)),_given)
+NETLIST_MODULE := $(NETLIST_BUILD)/$(NETLIST_NAME)_netlist.v
+NETLIST_LOG := $(NETLIST_BUILD)/$(NETLIST_NAME)_$(subst $(netlist_comma),_,$(NETLIST_SIM_TESTS)).log
 
 ifeq ($(strip $(NETLIST_FROM)),)
 NETLIST_SYNTH := $(BUILD_DIR)/synth/cb_top_$(NETLIST_SIM_BUILD)/cb_top.v
@@ -86,8 +90,8 @@ $(NETLIST_MODULE): $(NETLIST_SYNTH) $(NETLIST_RENAME)
 	@sed -E '0,/^module cb_top\(/s//module cb_top_netlist(/' $< > $@.tmp
 	@grep -q '^module cb_top_netlist(' $@.tmp || { echo "error: no module cb_top in $<" >&2; exit 1; }
 	@gates=$$(grep -cE '^ +$(CLOCK_GATE_CELL) +\\g_core\[[0-9]+\][.]u_core[.]u_clock_gate[.]' $@.tmp); \
-	test "$$gates" = "$(NETLIST_CORES)" || { echo "error: $< has $$gates core clock gates, \
-	  the $(NETLIST_SIM_BUILD) build has $(NETLIST_CORES) cores" >&2; exit 1; }
+	test "$$gates" = "$(NETLIST_CORES)" \
+	  || { echo "error: $< has $$gates core clock gates for $(NETLIST_CORES) cores" >&2; exit 1; }
 	@mv $@.tmp $@
 
 # Run top-level tests on a netlist and summarize: netlist, log, tests, extra plusargs. Each
@@ -137,8 +141,8 @@ netlist-sim-build: $(NETLIST_MODULE) top-images
 
 # Self-test of the reset check on a copy of the netlist in which the register behind
 # s_axil_bvalid has lost its reset. The check must name that output, so the run must fail.
-NETLIST_FAULT_MODULE := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_no_bvalid_reset.v
-NETLIST_FAULT_LOG := $(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_no_bvalid_reset.log
+NETLIST_FAULT_MODULE := $(NETLIST_BUILD)/$(NETLIST_NAME)_no_bvalid_reset.v
+NETLIST_FAULT_LOG := $(NETLIST_BUILD)/$(NETLIST_NAME)_no_bvalid_reset.log
 
 $(NETLIST_FAULT_MODULE): $(NETLIST_MODULE)
 	@echo "netlist: tying the reset of u_csr.bvalid_q high in a copy of the netlist"
@@ -170,8 +174,8 @@ netlist-sim-long: netlist-sim-set-a netlist-sim-set-b
 
 netlist-sim-set-a: $(NETLIST_MODULE) top-images
 	@echo "netlist: top-level set A on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
-	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_set_a.log,$(TOP_TESTS_A),)
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/$(NETLIST_NAME)_set_a.log,$(TOP_TESTS_A),)
 
 netlist-sim-set-b: $(NETLIST_MODULE) top-images
 	@echo "netlist: top-level set B on cb_top ($(NETLIST_SIM_BUILD) build) after synthesis, from X without timing"
-	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/cb_top_$(NETLIST_SIM_BUILD)_set_b.log,$(TOP_TESTS_B),+random_jobs=6)
+	$(call netlist_run,$(NETLIST_MODULE),$(NETLIST_BUILD)/$(NETLIST_NAME)_set_b.log,$(TOP_TESTS_B),+random_jobs=6)
