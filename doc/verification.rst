@@ -705,4 +705,4 @@ Not yet verified
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
 * The top-level sets fail their first test from random initial state at seed 1, at the first clock edge in reset (Random initial state), so ``make coverage`` and ``make ci`` fail, and the coverage figures above were measured from zero contents.
-* The netlist runs start from X, not from random contents. The netlist of the small build has run the two small CI sets from X (``netlist-sim-long``), and the abort, long and large-build tests have not run on a netlist. Layout and the equivalence check of the routed netlist have been run on units up to ``cb_pe`` (``make pnr``), not on ``cb_core``, ``cb_core_slice`` or ``cb_top``.
+* The netlist runs start from X, not from random contents. The netlists of both builds of the release RTL have run ``smoke``, ``reset`` and ``regs``, and the small one ``dci`` as well (``netlist-sim``). The two small CI sets ran on an older netlist of the small build (``netlist-sim-long``), and the abort, long and large-build sets have not run on a netlist. Layout and the equivalence check of the routed netlist have been run on units up to ``cb_pe`` (``make pnr``), not on ``cb_core``, ``cb_core_slice`` or ``cb_top``.
