@@ -372,7 +372,7 @@ The pairs of a job are numbered 0 to P-1 in candidate order and, within a candid
 
 K, E and A' follow the decoder algorithm document (A' = max(A, 12) and K = A' + 24 for DCI, K = 56 and A' = 32 for PBCH, E = 108 x level).
 
-A valid pair is handed to a core together with a snapshot of the table store taken in the cycle it is dispatched: the generation, the bank map of the 16 sets and the 15 active boundaries. The core gathers the candidate's E LLRs, e_k being LLR (k mod 108) of unit first unit + floor(k/108), and chooses a set. With ``JOB_HDR1`` force set, the set is the forced one. Otherwise the set is the number of boundaries b (1 to 15) for which ``16 x S >= B_b x E``, where S is the sum of |e_k| over the E LLRs and B_b is active boundary b of the snapshot. Boundaries are unsigned with 4 fractional bits, in units of the 8-bit LLR. If the chosen set is not mapped in the snapshot, the pair reports no-table and is not decoded. If the set was chosen from S and its image has the stop bit of the pair, the pair is stopped and is not decoded (see Stopped pairs). Otherwise the pair is rate-recovered, quantized with the set's thresholds and decoded with its tables, as the decoder algorithm document specifies.
+A valid pair is handed to a core together with a snapshot of the table store taken in the cycle it is dispatched: the generation, the bank map of the 16 sets and the 15 active boundaries. The core gathers the candidate's E LLRs, e_k being LLR (k mod 108) of unit first unit + floor(k/108), and chooses a set. With ``JOB_HDR1`` force set, the set is the forced one. Otherwise the set is the number of boundaries b (1 to 15) for which ``16 x S >= B_b x E``, where S is the sum of ``|e_k|`` over the E LLRs and B_b is active boundary b of the snapshot. Boundaries are unsigned with 4 fractional bits, in units of the 8-bit LLR. If the chosen set is not mapped in the snapshot, the pair reports no-table and is not decoded. If the set was chosen from S and its image has the stop bit of the pair, the pair is stopped and is not decoded (see Stopped pairs). Otherwise the pair is rate-recovered, quantized with the set's thresholds and decoded with its tables, as the decoder algorithm document specifies.
 
 Stopped pairs
    A noise-only candidate has a smaller mean LLR magnitude than a decodable frame of the same code, so it picks a lower set. Each image therefore has a stop bit S[l][b] for every level and K bucket. The level index l is 0, 1, 2, 3 and 4 for DCI at aggregation levels 1, 2, 4, 8 and 16, and 5 for PBCH. The K bucket is b = floor((K - 36) / 8), from 0 for K of 36 to 43 up to 16 for K = 164. A pair whose set was chosen from S is stopped when bit S[l][b] of that set's image is 1. A forced set never stops a pair, and an image whose stop bits are all 0 stops none.
@@ -486,7 +486,7 @@ Image format
      - CRC-32 of bytes 0 to 1007, the reflected IEEE 802.3 CRC with initial value and final XOR 0xFFFFFFFF (as zlib computes it), little-endian
 
 Indices and quantizer
-   An index is 4 bits: bit 3 is the sign (1 is negative and favours bit 1) and bits 2 to 0 are a magnitude class. A recovered 10-bit signed value v gets sign ``v < 0`` and magnitude equal to the number of thresholds T_1 to T_7 that |v| reaches (|v| >= T_t). In 3-bit mode only T_1 to T_3 count. The value +511, which only a shortened position can have, gets magnitude 7 in both modes, so in a 3-bit set magnitude 7 stands for a known bit. The 3-bit mode reduces the quantizer alone. The f, g and metric tables of a 3-bit set keep eight magnitudes at every depth, and nothing is clamped.
+   An index is 4 bits: bit 3 is the sign (1 is negative and favours bit 1) and bits 2 to 0 are a magnitude class. A recovered 10-bit signed value v gets sign ``v < 0`` and magnitude equal to the number of thresholds T_1 to T_7 that ``|v|`` reaches (``|v| >= T_t``). In 3-bit mode only T_1 to T_3 count. The value +511, which only a shortened position can have, gets magnitude 7 in both modes, so in a 3-bit set magnitude 7 stands for a known bit. The 3-bit mode reduces the quantizer alone. The f, g and metric tables of a 3-bit set keep eight magnitudes at every depth, and nothing is clamped.
 
 LLR scale
    The sets and their boundaries assume that an input LLR of 8 steps stands for a log-likelihood ratio of 1, saturated at 127 (and -128 read as -127). A demapper that delivers another scale still gets correct decodes from every set, but the set choice, and with it the stop bits and termination thresholds, were calibrated at this scale and at LLRs 1 dB smaller (each LLR multiplied by 10^(-1/20)).
