@@ -38,9 +38,6 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
    * - testbench
      - unit
      - reference and stimulus
-   * - ``dv/tb/common/cb_fifo_tb.sv``
-     - ``cb_fifo``
-     - queue model, varying push and pop rates that run the FIFO full and empty
    * - ``dv/tb/common/cb_ram_tb.sv``
      - ``cb_ram_sp``, ``cb_ram_2p``
      - array model, four shapes (flops, two deep tiles, three deep by two narrow tiles, a partly used padded tile)
@@ -312,7 +309,7 @@ The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a
 Cover points
 ------------
 
-The cover points of the test plan are the cover properties of the RTL in the table below. ``make coverage`` reads this table and reports each point as hit when its property held in some cycle of some instance in either build, and as missed otherwise. A missed point is reported and does not fail the target. A cover property that is not in the table is reported as unlisted. ``cb_fifo`` is not instantiated in ``cb_top``, so its two cover properties (``FillToFull``, ``PushPopTogether``) are not in the table, and its own testbench counts the cycles in which the FIFO is full. The cover runs of the proofs (Formal proofs) reach their own cover points, and there an unreached point fails.
+The cover points of the test plan are the cover properties of the RTL in the table below. ``make coverage`` reads this table and reports each point as hit when its property held in some cycle of some instance in either build, and as missed otherwise. A missed point is reported and does not fail the target. A cover property that is not in the table is reported as unlisted. The cover runs of the proofs (Formal proofs) reach their own cover points, and there an unreached point fails.
 
 .. list-table::
    :header-rows: 1
@@ -611,7 +608,7 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
    * - ``tables-check``
      - images regenerate identically, layout, CRC-32 and decoding through the committed sets
      - yes
-   * - ``test-cb-fifo``, ``test-cb-ram``, ``test-cb-out``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-dec``
+   * - ``test-cb-ram``, ``test-cb-out``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-dec``
      - the unit testbenches
      - yes
    * - ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large``, ``test-fv-tbl``

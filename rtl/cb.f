@@ -5,7 +5,6 @@ common/cb_ram_sp.sv
 common/cb_ram_2p.sv
 common/cb_clock_gate.sv
 common/cb_reset_sync.sv
-common/cb_fifo.sv
 top/cb_csr.sv
 top/cb_tbl.sv
 top/cb_llr_in.sv

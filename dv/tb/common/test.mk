@@ -2,11 +2,7 @@
 
 COMMON_TB := dv/tb/common
 
-TESTS += test-cb-fifo test-cb-ram
-
-test-cb-fifo:
-	@echo "test: cb_fifo_tb, seed $(SEED)"
-	$(call sim_run,$(COMMON_TB)/cb_fifo_tb.f,cb_fifo_tb,$(SEED),,$(call random_start,cb_fifo))
+TESTS += test-cb-ram
 
 test-cb-ram:
 	@echo "test: cb_ram_tb, seed $(SEED)"

@@ -1,2 +1,0 @@
--F ../../../rtl/cb_sim.f
-cb_fifo_tb.sv
