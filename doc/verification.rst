@@ -385,45 +385,82 @@ In the ``.ci/run`` above, 16 of the 17 points were hit. ``Full`` of the live-tag
 Random initial state
 --------------------
 
-Every simulation in ``make ci`` starts the registers and memories of its design from random contents drawn from ``SEED``, so that a register that is read before it is reset or written gives a wrong result instead of an unknown that the checks may let pass. ``RANDOM_INIT=0`` turns this off. The top-level runs are the exception and start from zero contents, for the reason given below.
+Every simulation in ``make ci`` starts the registers and memories of its design from random contents drawn from ``SEED``, so that a register that is read before it is reset or written gives a wrong result instead of an unknown that the checks may let pass. ``RANDOM_INIT=0`` turns this off, and ``TOP_RANDOM_INIT=0`` turns it off for the top-level runs under Verilator alone.
 
-In the simulator, each test target names the modules that it drives (``random_start`` in the Makefile, for example ``cb_sched`` or ``cb_rrec cb_quant``), and every instance of them, with everything below, runs in two states from random values, RAM macro models included. The testbench stays in four states. A name that no source declares stops make, because the simulator would ignore it. The netlist runs (``netlist-sim``) name no module, so a netlist still starts from X. Under Verilator the whole model starts from random values, the testbench included (``--x-initial unique``, with ``+verilator+rand+reset+2`` and ``+verilator+seed+SEED`` at run time).
+In the simulator, each test target names the modules that it drives (``random_start`` in the Makefile, for example ``cb_sched``, ``cb_rrec cb_quant`` or ``cb_top``), and every instance of them, with everything below, runs in two states from random values, RAM macro models included. The testbench stays in four states. A name that no source declares stops make, because the simulator would ignore it. The netlist runs (``netlist-sim``) name no module, so a netlist still starts from X. Under Verilator the whole model starts from random values, the testbench included (``--x-initial unique``, with ``+verilator+rand+reset+2`` and ``+verilator+seed+SEED`` at run time). The coverage builds of the top-level sets take the same options.
 
-A reset that is low from time zero has no falling edge, so a register that starts from random contents keeps them up to the first clock edge in reset, where the hardware would have cleared it as soon as reset was low. The testbenches of ``cb_out`` and ``cb_sched`` check their outputs at that first edge and failed on it. They now start with reset high and drop it 0.5 ns later, before the first clock edge. No check was changed, and the reset tests still make their access in the first cycle after reset.
+A reset that is low from time zero has no falling edge, so a register that starts from random contents keeps them up to the first clock edge in reset, where the hardware would have cleared it as soon as reset was low. The testbenches of ``cb_out``, ``cb_sched`` and ``cb_top`` therefore start with reset high and drop it 0.5 ns later, before the first clock edge. The top-level testbench drops the reset of its AXI peers at the same time. The reset tests still make their access in the first cycle after reset.
 
-The same failure remains in the top-level testbench, where it cannot be removed from the testbench side. The units of ``cb_top`` take their reset from the synchronizer ``u_reset_sync``, whose output register ``sync_q`` starts from random contents too. Where it starts at 0, the units see no falling edge of their reset, even when the testbench drops its own reset after time zero, and keep random contents up to the first clock edge (shown on a small model of the synchronizer and a register behind it, at three seeds of six). Verilator's ``--x-initial-edge`` gives those resets their edge, but it also gives every clock a rising edge at time zero, at which the testbench checks the random outputs, so it is left out.
+In ``cb_top`` the units take their reset from the synchronizer ``u_reset_sync``, whose output register starts from random contents too. Where it starts at 0, the units see no falling edge of their reset, and the simulator applies that reset only at their first clock edge. Before then their random outputs reach the checks that are not turned off by reset: the port checks of the testbench and of ``cb_top`` at the first edge, and the address check ``AddrInRange`` of the table store RAM at the first and the second edge in the large build. Read from the RTL (not traced in a waveform), the second edge is the first edge of a core whose clock gate started closed, because the core's registers see no clock edge before the gate opens, while its masked outputs are enabled from the first edge. The testbench therefore forces the synchronizer's register high from time zero to 0.25 ns, so that dropping the reset at 0.5 ns gives every register of the block a falling edge of its reset, as a reset at power-up does. No check was changed, and every check runs from the first clock edge. The netlist runs leave this step out, because the netlist has no register of that name and starts from X.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - seed
      - unit
-     - failure at the first clock edge in reset
+     - failure in reset from random contents
      - status
    * - ``test-cb-out``
-     - 1 to 4
      - ``cb_out``
      - ``event output high in reset`` (``evt_job_done_o`` or ``evt_write_err_o``)
      - passes with the reset dropped after time zero
    * - ``test-cb-sched-small``, ``test-cb-sched-large``
-     - 1 to 4
      - ``cb_sched``
      - ``job queue not empty in reset``, ``busy or pending in reset``, and in the large build ``pair or record offered in reset``
      - passes with the reset dropped after time zero
-   * - ``top-cov-a`` (``regs``), ``top-cov-b`` (``pbch``), ``top-cov-large`` (``smoke``)
-     - 1
+   * - ``top-verilator`` (``smoke``), small build
      - ``cb_top``
-     - ``a ready is high during reset or its synchronizer cycles``, ``a valid is high during reset or its synchronizer cycles``, and in the large build the assertion ``AddrInRange`` of the table store RAM (``u_tbl.u_store``)
-     - fails with ``TOP_RANDOM_INIT=1``, so the top-level runs start from zero contents (known issue)
+     - ``a ready is high during reset or its synchronizer cycles``, ``a valid is high during reset or its synchronizer cycles``, ``NoReadyInReset``, ``NoValidInReset``, ``NoIrqInReset``
+     - passes with the reset dropped after time zero and the synchronizer started high
+   * - ``top-verilator`` (``smoke``), large build
+     - ``cb_top``
+     - ``AddrInRange`` of ``u_tbl.u_store`` at the first and the second edge, in a run whose port checks skipped the first edge
+     - passes with the reset dropped after time zero and the synchronizer started high
 
-The top-level runs of ``make ci`` therefore start from zero contents (``TOP_RANDOM_INIT ?= 0`` in ``dv/tb/top/test.mk``), and ``make top-cov-a TOP_RANDOM_INIT=1`` shows the failure. From random contents, each top-level run fails only its first test, and every later test of the run passes, because the testbench resets the block again at the start of each test. None of these failures points at a register without a reset. With the reset dropped after time zero, every unit and harness simulation of ``make ci`` and ``core-test``, ``core-kill``, ``core-slice`` and ``core-saved`` passed from random contents at seeds 1, 2, 3 and 4 (``make test-cb-out SEED=N`` and so on, one target at a time). ``core-slice-icg``, ``core-agree-smoke`` and ``core-noise-smoke`` passed at seed 1, the only seed run.
+With the reset dropped after time zero, every unit and harness simulation of ``make ci`` and ``core-test``, ``core-kill``, ``core-slice`` and ``core-saved`` passed from random contents at seeds 1, 2, 3 and 4 (``make test-cb-out SEED=N`` and so on, one target at a time). ``core-slice-icg``, ``core-agree-smoke`` and ``core-noise-smoke`` passed at seed 1, the only seed run. The top-level sets from random contents are given below (Top-level sets from random contents).
 
 The top-level test ``rom_tables`` and the plan unit testbench also call the constant functions of ``cb_tbl``, ``cb_plan_frozen`` and ``cb_plan_info`` at run time and check the tables that they return against independent references. Those functions are in the exclusions all the same, so the figures count neither their lines nor these calls. The other uncovered lines are unreachable ``default`` arms of state machines and the failure arms of internal consistency checks.
 
 ``make plan-coverage`` builds the plan unit testbench under Verilator with the same coverage options, runs it once and writes the annotated sources and ``report.txt`` into ``build/plan/coverage``. It is not part of ``make ci``.
 
 Before the exclusions were introduced, on commit d3872e7, ``make coverage`` gave ``cb_tbl`` 86.3% of its lines and 95.9% of its branches, and ``cb_plan`` 87.2% and 95.1%. The new tests were then run alone under the same coverage build of both builds, and their data merged with that run. The merged data give ``cb_tbl`` 99.1% and 98.6%, ``cb_plan`` 99.7% and 99.0%, and all units together 98.2% of lines and 97.7% of branches. The points left in the two units are the ``default`` arms of their state machines. ``tbl_beats`` and ``tbl_banks`` reach no line that the other tests missed, so the gain comes from ``rom_tables``. ``make plan-coverage`` gives ``cb_plan`` 99.7% of lines and 99.0% of branches, against 86.9% and 94.1% for the unit testbench without the dropped plans and the table checks, and only the same ``default`` arm is left. The full ``make coverage`` has not been run again with the new tests.
+
+Top-level sets from random contents
+-----------------------------------
+
+The three top-level CI sets were run once from random contents at seeds 1, 2 and 3 outside CI, on the testbench, RTL and makefiles of commit 06a94ac, at most two runs at a time on a shared machine. Each run is given under Verilator, as CI runs it, and in the simulator. The Verilator binaries were built by ``make top-verilator TOP_BUILD=small`` and ``TOP_BUILD=large``, which take the random-start options but not the coverage options, and were run with the tests and plusargs of ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` and the seed's ``+verilator+seed`` and ``+seed``. The simulator runs are ``make top-test-a``, ``top-test-b`` and ``top-large-test`` with ``SEED=N``, which start ``cb_top`` from random contents. A run passes when it exits with status 0, prints a PASS line for every test of its set and prints no error line. The times are wall-clock times on a machine that other jobs were loading, so they show only the size of each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - seed 1
+     - seed 2
+     - seed 3
+   * - ``TOP_TESTS_A`` (27 tests), small build, Verilator
+     - pass, 516 s
+     - pass, 288 s
+     - pass, 223 s
+   * - ``TOP_TESTS_B`` (22 tests, 6 random jobs), small build, Verilator
+     - pass, 444 s
+     - pass, 307 s
+     - pass, 203 s
+   * - ``TOP_TESTS_LARGE`` (29 tests, 6 random jobs), large build, Verilator
+     - pass, 2,104 s
+     - pass, 2,116 s
+     - not finished, the first 21 tests passed with no error line
+   * - ``top-test-a``, simulator
+     - pass, 64 s
+     - pass, 73 s
+     - pass, 58 s
+   * - ``top-test-b``, simulator
+     - pass, 44 s
+     - pass, 96 s
+     - pass, 73 s
+   * - ``top-large-test``, simulator
+     - pass, 470 s
+     - pass, 349 s
+     - pass, 402 s
 
 Formal proofs
 -------------
@@ -700,5 +737,5 @@ Not yet verified
 * The false-alarm target is not shown, because neither decoder gives enough alarms in 200,000 noise-only candidates per code to bound the ratio.
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
-* The top-level sets fail their first test from random initial state at seed 1, at the first clock edge in reset (Random initial state), so ``make coverage`` and ``make ci`` fail, and the coverage figures above were measured from zero contents.
+* The coverage figures above were measured with the top-level runs from zero contents. ``make coverage`` has not been run since the top-level runs start from random contents.
 * The netlist runs start from X, not from random contents. The netlist of the small build has run the two small CI sets from X (``netlist-sim-long``), and the abort, long and large-build tests have not run on a netlist. Layout and the equivalence check of the routed netlist have been run on units up to ``cb_pe`` (``make pnr``), not on ``cb_core``, ``cb_core_slice`` or ``cb_top``.
