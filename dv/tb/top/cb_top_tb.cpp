@@ -121,11 +121,21 @@ int tb_frames_load(const char *path) {
   g_frames.clear();
   char kind[16];
   Frame frame;
-  while (std::fscanf(file, "%15s %d %d %x %d", kind, &frame.a_len, &frame.level, &frame.rnti,
-                     &frame.snr_class) == 5) {
-    frame.pbch = std::strcmp(kind, "pbch") == 0;
+  while (std::fscanf(file, "%15s", kind) == 1) {
+    // Skip comment lines
+    if (kind[0] == '#') {
+      int c;
+      while ((c = std::fgetc(file)) != '\n' && c != EOF) {
+      }
+      continue;
+    }
     char bits[256];
-    if (std::fscanf(file, "%255s", bits) != 1) break;
+    if (std::fscanf(file, "%d %d %x %d %255s", &frame.a_len, &frame.level, &frame.rnti,
+                    &frame.snr_class, bits) != 5) {
+      std::fclose(file);
+      return -1;
+    }
+    frame.pbch = std::strcmp(kind, "pbch") == 0;
     frame.payload.clear();
     for (const char *c = bits; *c; c++) frame.payload.push_back(*c == '1');
     int e = kLlrsPerUnit * frame.level;

@@ -1254,6 +1254,7 @@ module cb_top_tb #(
   `include "cb_top_tb_sched.svh"
   `include "cb_top_tb_tbl.svh"
   `include "cb_top_tb_stop.svh"
+  `include "cb_top_tb_bucket.svh"
 
   // Test runner
   initial begin

@@ -1256,6 +1256,7 @@
       "race": test_race();
       "reset": test_reset();
       "stop": test_stop();
+      "bucket": test_bucket();
       "errors": test_errors();
       "random": test_random();
       "throughput": throughput(4, "level 4");

@@ -5,6 +5,7 @@ TOP_TB_BUILD := $(BUILD_DIR)/toptb
 TOP_TB_IMAGES := $(TOP_TB_BUILD)/images
 TOP_TB_FRAMES := dv/tests/cases/top/frames.txt
 TOP_TB_CODE_FRAMES := dv/tests/cases/top/code_frames.txt
+TOP_TB_BUCKET_FRAMES := dv/tests/cases/top/bucket_frames.txt
 TOP_TB_DPI := $(TOP_TB)/cb_top_tb.cpp $(sort $(wildcard dv/model/cbm/cbm_*.cpp))
 TOP_TB_ARGS = +images=$(TOP_TB_IMAGES) +frames=$(TOP_TB_FRAMES) +code_frames=$(TOP_TB_CODE_FRAMES) \
   +seed=$(SEED)
@@ -16,8 +17,8 @@ top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $
 
 # CI sets, the small one split in two runs that make -j2 can overlap
 TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort,regs_abort,owed,tag_reuse,refusal_order,abort_active,code_mix,deadline_edges,deadline_queue,claim_order,stop_mix,stop_forced,stop_abort,tbl_banks
-TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3,abort_queued,abort_backpressure,drain,drain_abort,code_first,code_class,deadline_dispatch,deadline_stall,stop_commit,stop_backpressure,mode_alternate,rom_tables,tbl_beats
-TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space,abort_sweep,deadline_reuse,drain,abort_active,code_mix,code_first,code_class,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall,deadline_drain,stop_mix,stop_commit,stop_abort,stop_backpressure,stop_forced,mode_alternate,rom_tables,tbl_beats,tbl_banks
+TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3,abort_queued,abort_backpressure,drain,drain_abort,code_first,code_class,deadline_dispatch,deadline_stall,stop_commit,stop_backpressure,bucket,mode_alternate,rom_tables,tbl_beats
+TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space,abort_sweep,deadline_reuse,drain,abort_active,code_mix,code_first,code_class,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall,deadline_drain,stop_mix,stop_commit,stop_abort,stop_backpressure,stop_forced,bucket,mode_alternate,rom_tables,tbl_beats,tbl_banks
 TOP_TESTS_LONG := throughput16,random
 
 # Every abort, deadline, owed-fill, drain and refusal test, one simulation each so that a hang
@@ -29,6 +30,7 @@ TOP_TESTS_LARGE_ABORT := abort_sweep,deadline_reuse,abort_active,abort_queued,dr
 TESTS += top-cov-a top-cov-b top-cov-large
 
 .PHONY: top-smoke top-test top-test-a top-test-b top-long top-images top-frames top-code-frames
+.PHONY: top-bucket-frames
 .PHONY: top-large-test top-large-throughput top-verilator coverage top-cov-a top-cov-b top-cov-large
 .PHONY: top-abort-test top-large-abort-test top-planted top-planted-run
 
@@ -47,6 +49,10 @@ top-frames:
 # Rewrite the committed corner frames of the code tests (not part of a normal run)
 top-code-frames:
 	$(PYTHON) $(TOP_TB)/make_code_frames.py --output $(TOP_TB_CODE_FRAMES)
+
+# Rewrite the committed frames of the bucket test (not part of a normal run)
+top-bucket-frames:
+	$(PYTHON) $(TOP_TB)/make_bucket_frames.py --output $(TOP_TB_BUCKET_FRAMES)
 
 top-smoke: top-images
 	@echo "test: top-level smoke ($(TOP_BUILD) build), seed $(SEED)"
