@@ -81,6 +81,8 @@ With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of
 
 ``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.sv`` defines ``CB_TB_SLICE`` and includes the core testbench). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
+``make core-checkpoint`` runs a sequence of its own. It loads the committed ib4 sets with the generated boundaries, then the ib3 sets, and gives each family 200 noise-only candidates of code class 2 (level 1, A = 77 to 84, so N = 128 and K = 101 to 108) at Es/N0 from -4 to 12 dB, with eight RNTIs, list sizes 2, 4 and 8, and half of the pairs forced to a random set. Every result is compared with the model as above. From the model's result of each pair the testbench sorts how the decode ended: stopped by its stop bit, at a checkpoint (a best metric tested there above the threshold of its set, class and checkpoint), on failed CRC bits, or at the last leaf. The run fails unless the model ends at least one pair at a checkpoint.
+
 Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end.
 
 Two stop phases follow. Each loads a 4-bit image with every stop bit set (set 0), a 3-bit image with half of them set (set 1), and a 3-bit and a 4-bit image without stop bits (sets 2 and 3, and every set above). The boundaries send all-zero, noise-only and random candidates to sets 0 and 1 and clean ones to set 15. The phase repeats a decode, an unforced noisy candidate, a pair forced to set 2 and set 3 in turn, and another noisy candidate, of which a fifth are forced to set 0. Shortened codes at levels 1 and 2 are among them. The run fails unless stopped pairs, forced pairs past a stop bit, and forced 3-bit and 4-bit pairs on shortened codes at levels 1 and 2 all occur. A stopped pair must report 0 cycles, and a decode at least one.
@@ -90,7 +92,7 @@ The result port is also held low for 2 to 12 cycles now and then (``+stall_perce
 Top-level testbench
 -------------------
 
-``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Its parameters ``NUM_CORES``, ``SLOT_UNITS`` and ``ROB_ENTRIES`` select the build, and each target passes those of the small or the large build from the build list of the Makefile. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A register read or a record beat with an unknown bit fails. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator, and the corner frames of the code tests in ``dv/tests/cases/top/code_frames.txt`` by ``make top-code-frames``.
+``dv/tb/top/cb_top_tb.sv`` drives ``cb_top`` through all four interfaces and checks every record against the model's job API, with the job's staging words, the fill that the job binds and the table store of the generation the record reports. Its parameters ``NUM_CORES``, ``SLOT_UNITS`` and ``ROB_ENTRIES`` select the build, and each target passes those of the small or the large build from the build list of the Makefile. Host memory (``cb_top_tb_mem.sv``) applies random ready, latency, gaps and SLVERR injection, and checks every AXI4 rule the interface specification states for the block's bursts. A register read or a record beat with an unknown bit fails. A host model drains the ring on ``JOB_DONE`` or ``RING_THRESH``. The encoded frames in ``dv/tests/cases/top/frames.txt`` were written by ``make top-frames`` with the frame generator, the corner frames of the code tests in ``dv/tests/cases/top/code_frames.txt`` by ``make top-code-frames``, and the frames of the bucket test in ``dv/tests/cases/top/bucket_frames.txt`` by ``make top-bucket-frames``.
 
 .. list-table::
    :header-rows: 1
@@ -153,11 +155,11 @@ The tests run in the following sets. CI runs the two small-build sets and the la
      - in ``make ci``
    * - ``top-test``, ``top-cov-a``, ``top-cov-b``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 27 and 22 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 27 and 23 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
      - under Verilator
    * - ``top-large-test``, ``top-cov-large``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks`` (``TOP_TESTS_LARGE``)
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``bucket``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks`` (``TOP_TESTS_LARGE``)
      - under Verilator
    * - ``top-abort-test``
      - small
@@ -598,6 +600,9 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
    * - ``core-noise-smoke``
      - the core testbench on 18 noiseless and 60 noise-only candidates at level 8, A = 140, L = 8, with the committed ib4 sets, reporting the noise-only cycle share
      - yes
+   * - ``core-checkpoint``
+     - the core testbench on 200 noise-only candidates of code class 2 for each of the committed ib4 and ib3 families (``CORE_CHECKPOINT_PAIRS``), described under Core testbench
+     - yes
    * - ``top-cov-a``, ``top-cov-b``, ``top-cov-large``
      - the top-level CI sets of both builds under Verilator with coverage
      - yes
@@ -626,7 +631,7 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
      - 2,000 AWGN frames at each of the 12 accuracy points (levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets), every result compared with the model. It found 0 mismatches in 24,000 frames at seed 1.
      - no
    * - ``core-noise``
-     - the same at levels 4 and 8 with 300 noise-only candidates each (``CORE_NOISE_PAIRS``), one simulation a code. A share above 40 % is reported, and only a mismatch or a failed run fails.
+     - the same at levels 4 and 8, A = 140, with 300 noise-only candidates each (``CORE_NOISE_PAIRS``) on the ib4 and on the ib3 sets, one simulation a code and family, ``CORE_NOISE_JOBS`` (2) at once. A share above 40 % is reported, and only a mismatch or a failed run fails.
      - no
    * - ``top-test``, ``top-large-test``, ``top-smoke``, ``top-long``, ``top-large-throughput``
      - the top-level sets above in the simulator

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "cbm.h"
+#include "cbm_model.h"
 
 namespace {
 
@@ -79,6 +80,7 @@ std::map<std::string, Sent> g_sent;
 std::map<std::string, int> g_stop_coverage;
 std::map<std::string, int> g_stopped;
 int g_stop_pairs = 0;
+std::map<std::string, int> g_checkpoint_ends;
 
 const char *kStatusNames[] = {"ok", "crc-fail", "early-term", "invalid", "no-table", "aborted", "skipped"};
 
@@ -119,6 +121,25 @@ void expect(Pair &pair, uint8_t bank[][CBM_IMAGE_BYTES], int8_t slot[][kSlotUnit
   std::snprintf(key, sizeof(key), "N=%d %s L=%d %d-bit", 1 << n_log2, mode_names[mode],
                 list_sizes[pair.list_code], width);
   if (pair.expected.status != CBM_STATUS_NO_TABLE) g_coverage[key]++;
+
+  // How the model ends a noise-only class-2 pair: a checkpoint ends it when a best metric
+  // that it tested is above the threshold of its set, class and checkpoint
+  if (pair.kind == "checkpoint-noise") {
+    int code_class = cbm_code_class(pair.a_len, pair.pbch, 1 << pair.al_log2);
+    const char *end = "finished";
+    if (code_class != 2) {
+      end = "not class 2";
+    } else if (pair.expected.status == CBM_STATUS_EARLY_TERM && pair.expected.leaves == 0) {
+      end = "stopped";
+    } else if (pair.expected.status == CBM_STATUS_EARLY_TERM) {
+      cbm::TableSet set;
+      cbm::parse_image(bank[pair.snap.set_bank[pair.expected.set]], set);
+      end = "failed CRC";
+      for (int c = 0; c < CBM_NUM_CHECKPOINTS; c++)
+        if (pair.expected.checkpoint_metric[c] > set.term[code_class][c]) end = "checkpoint";
+    }
+    g_checkpoint_ends[end]++;
+  }
 
   // Stop cases, and forced 3-bit and 4-bit sets on shortened codes of the first two levels
   if (pair.kind.compare(0, 5, "stop-") == 0) {
@@ -422,6 +443,22 @@ int cbm_tb_summary(int budget) {
     if (stopped == 0 || finished == 0) {
       std::printf("cbm_tb: the class phase has %d early stops and %d other results, it needs both\n",
                   stopped, finished);
+      failures++;
+    }
+  }
+
+  // Noise-only class-2 pairs must include some that a checkpoint ended
+  if (!g_checkpoint_ends.empty()) {
+    std::printf("cbm_tb: noise-only class-2 pairs:");
+    for (const auto &entry : g_checkpoint_ends) std::printf(" %s %d", entry.first.c_str(), entry.second);
+    std::printf("\n");
+    if (g_checkpoint_ends["checkpoint"] == 0) {
+      std::printf("cbm_tb: the model ends no noise-only class-2 pair at a checkpoint\n");
+      failures++;
+    }
+    if (g_checkpoint_ends["not class 2"] != 0) {
+      std::printf("cbm_tb: %d checkpoint pairs are not of code class 2\n",
+                  g_checkpoint_ends["not class 2"]);
       failures++;
     }
   }

@@ -46,6 +46,11 @@ STOP_CODES = ((140, 8, False), (40, 1, False), (99, 2, False), (24, 1, False), (
               (32, 8, True), (84, 4, False), (12, 16, False))
 STOP_CANDIDATES = 30
 
+# Noise-only candidates of code class 2 (AL 1, K = 101 to 108, N = 128) on the committed sets
+CHECKPOINT_SIZES = tuple(range(77, 85))
+CHECKPOINT_ES_N0 = (-4.0, 12.0)
+CHECKPOINT_FORCED = 0.5
+
 
 def random_image(rng, three_bit):
     """Arbitrary tables, so that every LUT entry and threshold can matter"""
@@ -432,6 +437,38 @@ def accuracy_cases(args):
     print(f"gen_core_cases: {writer.pairs} frames written to {args.output}", flush=True)
 
 
+def checkpoint_cases(args):
+    """Noise-only candidates of code class 2 on each committed family, half on a forced set"""
+    rng = np.random.default_rng((args.seed, 0x4350))
+    with open(args.output, "w", encoding="ascii") as handle:
+        writer = Writer(handle)
+        slot = 1
+        for generation, bits in enumerate((4, 3), start=1):
+            load_family(writer, bits, generation)
+            print(f"gen_core_cases: ib{bits}, {args.pairs} noise-only class-2 candidates", flush=True)
+            written = 0
+            while written < args.pairs:
+                slot ^= 1
+                count = min(SLOT_UNITS, args.pairs - written)
+                fill = []
+                pairs = []
+                for cand in range(count):
+                    a = int(rng.choice(CHECKPOINT_SIZES))
+                    llrs = cb_frames.noise_llrs(108, float(rng.uniform(*CHECKPOINT_ES_N0)), rng)
+                    fill.extend(int(v) for v in cb_frames.to_int8(llrs, LLR_SCALE))
+                    rntis = [int(v) for v in rng.choice(np.arange(1, 0x10000), NOISE_RNTIS,
+                                                        replace=False)]
+                    forced = int(rng.integers(0, 16)) if rng.random() < CHECKPOINT_FORCED else None
+                    pairs.append((cand, 0, int(rng.choice((2, 4, 8))), False, a, 1, cand, slot,
+                                  rntis, forced, "checkpoint-noise"))
+                writer.slot(slot, fill)
+                for pair in pairs:
+                    writer.pair(*pair)
+                written += count
+        writer.wait()
+    print(f"gen_core_cases: {writer.pairs} pairs written to {args.output}", flush=True)
+
+
 def stop_time_cases(args):
     """One job of full decodes at AL 4, K = 164, alone or with a stopped pair after each"""
     rng = np.random.default_rng((args.seed, 0x5354))
@@ -476,7 +513,14 @@ def main(argv=None):
     parser.add_argument("--stop-time", choices=("decoded", "alternating"),
                         help="--pairs full decodes in one job, alone or each followed by a "
                         "stopped pair")
+    parser.add_argument("--checkpoint", action="store_true",
+                        help="--pairs noise-only candidates of code class 2 for each committed "
+                        "family")
     args = parser.parse_args(argv)
+
+    if args.checkpoint:
+        checkpoint_cases(args)
+        return 0
 
     if args.stop_time:
         stop_time_cases(args)

@@ -162,6 +162,22 @@ core-agree-smoke:
 
 TESTS += core-test core-kill core-slice core-saved core-agree-smoke
 
+# Noise-only candidates of code class 2 on the committed families, some of which a checkpoint
+# must end
+CORE_CHECKPOINT_PAIRS ?= 200
+
+.PHONY: core-checkpoint
+
+core-checkpoint:
+	@echo "test: cb_core on noise-only class-2 candidates, seed $(SEED), $(CORE_CHECKPOINT_PAIRS) a family"
+	@mkdir -p $(CORE_BUILD)/checkpoint
+	$(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(SEED) --pairs $(CORE_CHECKPOINT_PAIRS) \
+	  --checkpoint --output $(CORE_BUILD)/checkpoint/cases_$(SEED).txt
+	$(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	  +cases=$(CORE_BUILD)/checkpoint/cases_$(SEED).txt +budget=$(CORE_BUDGET),$(CORE_RANDOM))
+
+TESTS += core-checkpoint
+
 # One job of full decodes at AL 4, K = 164, alone and with a stopped pair after each decode.
 # Fails when the stopped pairs make the job longer.
 CORE_STOP_TIME_PAIRS ?= 12
@@ -192,36 +208,47 @@ core-stop-time:
 	[ $$alternating -le $$decoded ] || { echo "stop-time: FAILED, the stopped pairs add cycles"; exit 1; }; \
 	echo "stop-time: passed"
 
-# Noise-only early termination on the committed ib4 sets, N = 512, K = 164, L = 8
+# Noise-only early termination on the committed ib4 and ib3 sets, N = 512, K = 164, L = 8
 CORE_NOISE_BUILD := $(CORE_BUILD)/noise
 CORE_NOISE_PAIRS ?= 300
 CORE_NOISE_SMOKE_PAIRS ?= 60
 CORE_NOISE_SEED ?= 1
+CORE_NOISE_JOBS ?= 2
 
 # AL/A/index bits/Es-N0 in dB, each at the float decoder's 1% point of the code
-CORE_NOISE_POINTS := 4/140/4/0.62 8/140/4/-2.63
+CORE_NOISE_POINTS := 4/140/4/0.62 8/140/4/-2.63 4/140/3/0.62 8/140/3/-2.63
 
-# Simulate each code on its own and list the shares: candidates, points. A missed 40% target
-# is reported, and only a failed run or a mismatch fails.
+# Simulate each code on its own, up to CORE_NOISE_JOBS at once, then list the shares:
+# candidates, points. A missed 40% target is reported, and only a failed run or a mismatch
+# fails.
 core_noise_run = \
   mkdir -p $(CORE_NOISE_BUILD); \
   status=0; results=""; \
   for point in $(2); do \
+    while [ $$(jobs -rp | wc -l) -ge $(CORE_NOISE_JOBS) ]; do wait -n || true; done; \
     name=$$(echo $$point | awk -F/ '{ printf "al%s_a%s_ib%s", $$1, $$2, $$3 }'); \
     log=$(CORE_NOISE_BUILD)/$$name.log; \
-    $(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(CORE_NOISE_SEED) --pairs $(1) \
-      --output $(CORE_NOISE_BUILD)/$$name.txt --noise $$point || exit 1; \
+    rm -f $$log; \
     echo "noise: simulating $$name"; \
-    run=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_NOISE_SEED),$(CORE_DPI) \
-      $(CORE_DPI_FLAGS) +cases=$(CORE_NOISE_BUILD)/$$name.txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
-      > $$log 2>&1 || run=$$?; \
-    full=$$(sed -n 's/^cbm_tb: cycles of budget decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log); \
-    noise=$$(sed -n 's/^cbm_tb: cycles of budget-noise decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log); \
-    share=$$(sed -n 's/^cbm_tb: noise-only decodes of the same code average \([0-9]*\)% .*/\1/p' $$log); \
-    if [ $$run != 0 ] || ! grep -q '^cb_core_tb: PASSED$$' $$log || [ -z "$$full" ] || \
+    { $(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(CORE_NOISE_SEED) --pairs $(1) \
+        --output $(CORE_NOISE_BUILD)/$$name.txt --noise $$point > $$log.gen 2>&1 \
+      && { run=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_NOISE_SEED),$(CORE_DPI) \
+             $(CORE_DPI_FLAGS) +cases=$(CORE_NOISE_BUILD)/$$name.txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
+             > $$log 2>&1 || run=$$?; echo "simulator exit status $$run" >> $$log; }; } & \
+  done; \
+  wait; \
+  for point in $(2); do \
+    name=$$(echo $$point | awk -F/ '{ printf "al%s_a%s_ib%s", $$1, $$2, $$3 }'); \
+    log=$(CORE_NOISE_BUILD)/$$name.log; \
+    run=$$(sed -n 's/^simulator exit status //p' $$log 2>/dev/null); \
+    full=$$(sed -n 's/^cbm_tb: cycles of budget decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log 2>/dev/null); \
+    noise=$$(sed -n 's/^cbm_tb: cycles of budget-noise decodes: \([0-9]*\) pairs, mean \([0-9]*\), .*/\1 \2/p' $$log 2>/dev/null); \
+    share=$$(sed -n 's/^cbm_tb: noise-only decodes of the same code average \([0-9]*\)% .*/\1/p' $$log 2>/dev/null); \
+    if [ "$$run" != 0 ] || ! grep -q '^cb_core_tb: PASSED$$' $$log || [ -z "$$full" ] || \
        [ -z "$$noise" ] || [ -z "$$share" ]; then \
-      echo "noise: $$name did not pass (exit status $$run), log in $$log"; \
-      grep -m 20 -A 8 'MISMATCH\|FATAL\|ERROR\|Error' $$log || true; \
+      echo "noise: $$name did not pass (exit status $${run:-none}), log in $$log"; \
+      cat $$log.gen 2>/dev/null | tail -5; \
+      grep -m 20 -A 8 'MISMATCH\|FATAL\|ERROR\|Error' $$log 2>/dev/null || true; \
       status=1; continue; \
     fi; \
     echo "noise: $$name $$(sed -n 's/^cbm_tb: \(statuses: .*\)/\1/p' $$log)"; \
@@ -239,14 +266,14 @@ core_noise_run = \
 
 .PHONY: core-noise core-noise-smoke
 
-# 300 candidates a code, about two minutes
+# 300 candidates a code, about two minutes a code
 core-noise:
 	@echo "test: cb_core noise-only cycle share, $(CORE_NOISE_PAIRS) candidates a code"
 	@$(call core_noise_run,$(CORE_NOISE_PAIRS),$(CORE_NOISE_POINTS))
 
-# 60 candidates at AL 8 only, under a minute
+# 60 candidates at AL 8 with the ib4 sets only, under a minute
 core-noise-smoke:
 	@echo "test: cb_core noise-only cycle share, $(CORE_NOISE_SMOKE_PAIRS) candidates at AL 8"
-	@$(call core_noise_run,$(CORE_NOISE_SMOKE_PAIRS),$(lastword $(CORE_NOISE_POINTS)))
+	@$(call core_noise_run,$(CORE_NOISE_SMOKE_PAIRS),$(word 2,$(CORE_NOISE_POINTS)))
 
 TESTS += core-noise-smoke
