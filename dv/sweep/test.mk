@@ -76,11 +76,22 @@ sweep-accuracy: $(SWEEP)
 	$(SWEEP) accuracy $(SWEEP_OPTIONS) --frames $(SWEEP_FRAMES) --scales $(SWEEP_ACCURACY_SCALES) \
 	  $(addprefix --point ,$(SWEEP_ACCURACY_POINTS))
 
-# Early-termination share of noise-only candidates, estimated from the node schedule
+# The calibration code of each K bucket without a code of the accuracy table (buckets 2, 4, 5,
+# 7 to 10 and 12 to 15), at AL 2 and AL 8, each at its float 1% point. The points came from
+# make sweep-accuracy SWEEP_MODES=4 SWEEP_ACCURACY_SCALES=0 SWEEP_FRAMES=5000 with grids of
+# 0.25 dB around each code.
+SWEEP_NOISE_BUCKET_POINTS := \
+  2/28/-1.70 2/44/-0.34 2/52/0.13 2/68/1.26 2/76/1.69 2/84/2.10 2/92/2.54 2/108/3.37 \
+  2/116/3.74 2/124/4.13 2/132/4.59 \
+  8/28/-8.03 8/44/-6.76 8/52/-6.34 8/68/-5.46 8/76/-4.99 8/84/-4.72 8/92/-4.42 8/108/-3.80 \
+  8/116/-3.53 8/124/-3.21 8/132/-2.97
+
+# Early-termination share of noise-only candidates, estimated from the node schedule, for the
+# accuracy codes and the bucket codes
 sweep-noise: $(SWEEP)
 	@echo "sweep: noise-only early termination, $(SWEEP_NOISE_FRAMES) frames per code"
 	$(SWEEP) noise $(SWEEP_OPTIONS) --frames $(SWEEP_NOISE_FRAMES) --rntis 8 \
-	  $(addprefix --point ,$(SWEEP_NOISE_POINTS))
+	  $(addprefix --point ,$(SWEEP_NOISE_POINTS) $(SWEEP_NOISE_BUCKET_POINTS))
 
 # False alarms of the bit-exact and float decoders on the same noise and RNTI list
 sweep-falsealarm: $(SWEEP)

@@ -52,12 +52,20 @@
     int generation = tb_tbl_generation();
     for (int p = 0; p < tb_job_pairs(job); p++) begin
       logic [255:0] want;
+      logic [31:0] cand;
+      logic [31:0] size;
       int status;
+      int cand_index;
+      int size_index;
       int level;
       int a_len;
       status = tb_expect(job, p, generation, want);
-      level = int'(desc.cand[int'(want[31:24])][12:8]);
-      a_len = int'(desc.size_word[int'(want[37:36])][7:0]);
+      cand_index = int'(want[31:24]);
+      size_index = int'(want[37:36]);
+      cand = desc.cand[cand_index];
+      size = desc.size_word[size_index];
+      level = int'(cand[12:8]);
+      a_len = int'(size[7:0]);
       if (bucket_was_calibrated(level, bucket_k(a_len)))
         fail($sformatf("pair %0d (level %0d, A %0d) lies in a calibrated bucket", p, level, a_len));
       if (tb_pair_stopped(job, p, generation) == 1) begin
@@ -85,10 +93,16 @@
       int a_len = tb_frame_a_len(frames[i]);
       int role = tb_frame_snr(frames[i]);
       logic [3:0] mask = '0;
+      int others = 0;
+
+      // Try a frame at its own size and the next size that fits, noise at every size that fits
+      for (int s = 0; s < 4; s++) if (BucketSizes[group][s] == a_len) mask[s] = 1'b1;
       for (int s = 0; s < 4; s++) begin
-        if (!bucket_fits(BucketSizes[group][s], level)) continue;
-        if (role != 0 || BucketSizes[group][s] == a_len || mask == 0) mask[s] = 1'b1;
+        if (!bucket_fits(BucketSizes[group][s], level) || mask[s]) continue;
+        if (role != 0 || others == 0) mask[s] = 1'b1;
+        others++;
       end
+      if (mask == 0) $fatal(1, "frame %0d fits no size of group %0d", frames[i], group);
       desc.cand.push_back(cand_word(unit, level, mask));
       unit += level;
     end
@@ -119,7 +133,8 @@
 
         // Place the group's frames in file order
         for (int i = 0; i < tb_frame_count(); i++)
-          for (int s = 0; s < 4; s++) if (tb_frame_a_len(i) == BucketSizes[group][s]) frames.push_back(i);
+          for (int s = 0; s < 4; s++)
+            if (tb_frame_a_len(i) == BucketSizes[group][s]) frames.push_back(i);
         foreach (frames[i]) begin
           place(fill, unit, frames[i]);
           unit += tb_frame_level(frames[i]);
@@ -144,9 +159,10 @@
       int level = levels[i];
       note($sformatf("level %0d: %0d stopped, %0d decoded", level, bucket_get(bucket_stops, level),
                      bucket_get(bucket_decodes, level)));
-      expect_min($sformatf("stopped pairs at level %0d", level), bucket_get(bucket_stops, level), 1);
-      expect_min($sformatf("decoded pairs at level %0d", level), bucket_get(bucket_decodes, level),
+      expect_min($sformatf("stopped pairs at level %0d", level), bucket_get(bucket_stops, level),
                  1);
+      expect_min($sformatf("decoded pairs at level %0d", level),
+                 bucket_get(bucket_decodes, level), 1);
     end
     foreach (families[f]) begin
       foreach (BucketLists[l]) begin

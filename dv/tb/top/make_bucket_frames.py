@@ -28,14 +28,15 @@ LEVEL2_SPARE = ((2, 1), (2, 0), (2, 2), (2, 0))
 ROLE_OFFSET_DB = {0: 3.0, 1: 0.0, 2: -2.0}
 LEVEL16_ROLES = (1, 0, 2)
 
-# Float CA-SCL 1% points (Es/N0 in dB, L = 8) at AL 2 and AL 8, measured with the sweep's
-# float decoder on 5,000 frames a point. AL 1 and AL 4 are taken 3 dB above AL 2 and AL 8,
-# and AL 16 3 dB below AL 8, which is close enough to place the noise levels of a test.
+# Float CA-SCL 1% points (Es/N0 in dB, L = 8) at AL 2 and AL 8, from the sweep's float decoder
+# on 5,000 frames a point at the smallest A of each bucket, and linear in A between those. AL 1
+# and AL 4 are taken 3 dB above AL 2 and AL 8, and AL 16 3 dB below AL 8, which is close enough
+# to set the noise levels of a test.
 FLOAT_POINTS = {
-    2: {32: -2.5, 48: -1.6, 56: -1.1, 72: 0.0, 80: 0.6, 84: 0.9, 88: 1.2, 96: 1.7, 112: 2.8,
-        120: 3.4, 128: 4.0, 136: 4.6},
-    8: {32: -8.8, 48: -7.8, 56: -7.3, 72: -6.3, 80: -5.9, 84: -5.65, 88: -5.4, 96: -5.0,
-        112: -4.2, 120: -3.7, 128: -3.3, 136: -2.9},
+    2: {32: -1.36, 48: -0.11, 56: 0.41, 72: 1.48, 80: 1.90, 84: 2.10, 88: 2.32, 96: 2.75,
+        112: 3.56, 120: 3.94, 128: 4.36, 136: 4.74},
+    8: {32: -7.71, 48: -6.55, 56: -6.12, 72: -5.23, 80: -4.86, 84: -4.72, 88: -4.57, 96: -4.27,
+        112: -3.67, 120: -3.37, 128: -3.09, 136: -2.85},
 }
 
 
