@@ -35,7 +35,7 @@ TESTS += top-cov-a top-cov-b top-cov-large
 .PHONY: top-abort-test top-large-abort-test top-planted top-planted-run
 
 # Table images come from the table generator, written once into the build folder
-$(TOP_TB_IMAGES)/boundaries.txt: tables/gen_tables.py tables/image.py
+$(TOP_TB_IMAGES)/boundaries.txt: tables/gen_tables.py tables/image.py tables/termination.txt
 	@echo "top: generating table images"
 	@mkdir -p $(TOP_TB_IMAGES)
 	$(PYTHON) tables/gen_tables.py --output $(TOP_TB_IMAGES) > $(TOP_TB_BUILD)/images.log
