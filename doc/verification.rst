@@ -631,7 +631,7 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
      - 2,000 AWGN frames at each of the 12 accuracy points (levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets), every result compared with the model. It found 0 mismatches in 24,000 frames at seed 1.
      - no
    * - ``core-noise``
-     - the same at levels 4 and 8, A = 140, with 300 noise-only candidates each (``CORE_NOISE_PAIRS``) on the ib4 and on the ib3 sets, one simulation a code and family, ``CORE_NOISE_JOBS`` (2) at once. A share above 40 % is reported, and only a mismatch or a failed run fails.
+     - the same at levels 4 and 8, A = 140, with 300 noise-only candidates each (``CORE_NOISE_PAIRS``) on the ib4 and on the ib3 sets, one simulation a code and family, ``CORE_NOISE_JOBS`` (2) at once. A share above 40 % is reported, and only a mismatch or a failed run fails. With 2,000 candidates a code (``make core-noise CORE_NOISE_PAIRS=2000``, seed 1, commit e2bccbe, 121 s on two jobs) the noise-only decodes took 1 % of a full decode at level 4 and 12 % at level 8 with both families, every result equal to the model.
      - no
    * - ``top-test``, ``top-large-test``, ``top-smoke``, ``top-long``, ``top-large-throughput``
      - the top-level sets above in the simulator
@@ -700,9 +700,9 @@ Not yet verified
 ----------------
 
 * The gated clock of a core is simulated with the PDK's model of the clock-gate cell (``core-slice-icg``) and in the netlist of the small build (``netlist-sim``), but no layout, clock-tree timing or equivalence check covers it, because ``cb_core_slice`` and ``cb_top`` have not been laid out.
-* The early-termination target is missed (83 % on the RTL at N = 512, K = 164, L = 8, ``make core-noise``, and 67 % to 83 % in the model).
-* The accuracy targets are missed at one code in 4-bit mode and five in 3-bit mode (``make sweep-accuracy``, 20,000 frames a point).
-* The false-alarm target is not shown, because neither decoder gives enough alarms in 200,000 noise-only candidates per code to bound the ratio.
+* The early-termination target is met on the RTL at N = 512, K = 164, L = 8 (``make core-noise CORE_NOISE_PAIRS=2000``) but missed in the model at every A = 12 code of the accuracy table (64.3 % to 73.7 %), at AL 2 with A = 44 (55.2 % with ib4) and at nine of the eleven AL 8 bucket codes of ``sweep-noise`` with ib4 (79.5 % to 96.0 %).
+* The 4-bit accuracy target is missed at AL 2, A = 12 (0.50 dB, 0.16 dB with termination off) and AL 8, A = 12 (0.32 dB), and at LLRs 1 dB smaller at AL 4 and AL 8 with A = 12 (``make sweep-accuracy``, 20,000 frames a point). The 3-bit target is met at every code and both scales.
+* The false-alarm target is shown for ib4 (0 alarms against 5, 95 % range of the ratio 0 to 1.09) but not for ib3 (5 against 5, range 0.23 to 4.35), because neither decoder gives enough alarms in 200,000 noise-only candidates per code (``make sweep-falsealarm``).
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
 * The top-level sets fail their first test from random initial state at seed 1, at the first clock edge in reset (Random initial state), so ``make coverage`` and ``make ci`` fail, and the coverage figures above were measured from zero contents.
