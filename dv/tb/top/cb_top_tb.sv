@@ -1274,6 +1274,7 @@ module cb_top_tb #(
   `include "cb_top_tb_tbl.svh"
   `include "cb_top_tb_stop.svh"
   `include "cb_top_tb_ring.svh"
+  `include "cb_top_tb_bucket.svh"
 
   // Test runner
   initial begin
