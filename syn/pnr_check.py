@@ -10,6 +10,7 @@ from pathlib import Path
 PLATFORM = "asap7"
 VARIANT = "base"
 CORNERS = ("WC", "BC")
+GATE_CELL = re.compile(r"^\s*(ICG\w+)\s+(\S+)\s*\(", re.MULTILINE)
 
 
 def fail(problems, text):
@@ -39,6 +40,7 @@ def read_signoff(path, problems):
         (r"cells (\d+) macros (\d+)$", "cells"),
         (r"die (\S+) (\S+)$", "die"),
         (r"unrouted (\S+)$", "unrouted_net"),
+        (r"clock gate (\S+) cell (\S+) registers (\d+) enable setup (\S+) hold (\S+)$", "gate"),
     )
     for line in path.read_text().splitlines():
         for pattern, kind in patterns:
@@ -61,7 +63,33 @@ def read_signoff(path, problems):
         elif kind == "die":
             figures["die_width"] = float(match.group(1))
             figures["die_height"] = float(match.group(2))
+        elif kind == "gate":
+            name, cell, registers, setup, hold = match.groups()
+            figures.setdefault("clock_gates", []).append(
+                {"name": name, "cell": cell, "registers": int(registers),
+                 "setup": float(setup), "hold": float(hold)})
     return figures
+
+
+def check_clock_gates(figures, netlist, problems):
+    """Every gate of the synthesized netlist is routed with registers behind it."""
+    if not netlist.is_file():
+        fail(problems, f"missing {netlist}")
+        return
+    expected = len(GATE_CELL.findall(netlist.read_text()))
+    gates = figures.get("clock_gates", [])
+    figures["clock_gate_count"] = len(gates)
+    if len(gates) != expected:
+        fail(problems, f"{len(gates)} clock gates routed, {expected} in the synthesized netlist")
+    for gate in gates:
+        print(f"pnr_check: clock gate {gate['name']} ({gate['cell']}) drives "
+              f"{gate['registers']} registers, enable setup {gate['setup']:.2f} ps "
+              f"hold {gate['hold']:.2f} ps")
+        if gate["registers"] == 0:
+            fail(problems, f"no register behind clock gate {gate['name']}")
+        for side in ("setup", "hold"):
+            if gate[side] < 0:
+                fail(problems, f"{side} slack {gate[side]:.2f} ps at clock gate {gate['name']}")
 
 
 def check_unit(work, nickname):
@@ -98,6 +126,10 @@ def check_unit(work, nickname):
                 fail(problems, f"no {side} slack at {corner}")
             elif figures[key] < 0:
                 fail(problems, f"{side} slack {figures[key]:.2f} ps at {corner}")
+
+    # Check the clock gates against the synthesized netlist
+    results = work / "results" / PLATFORM / nickname / VARIANT
+    check_clock_gates(figures, results / "1_2_yosys.v", problems)
 
     # Take the die area from the final metrics
     area = final.get("finish__design__die__area")

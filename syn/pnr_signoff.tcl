@@ -32,9 +32,18 @@ foreach net [$block getNets] {
 }
 puts $signoff "nets routed $routed unrouted $unrouted"
 
+# Name the integrated clock-gate cells of the libraries
+set gate_masters {}
+foreach lib_cell [get_lib_cells */*] {
+  if {[get_property $lib_cell is_clock_gate]} {
+    lappend gate_masters [get_name $lib_cell]
+  }
+}
+
 # Count logic and tie cells, leaving out fill and tap cells
 set logic_cells 0
 set macros 0
+set gates {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
@@ -42,12 +51,25 @@ foreach inst [$block getInsts] {
   } elseif {[$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW}} {
     incr logic_cells
   }
+  if {[$master getName] in $gate_masters} {
+    lappend gates [list [$inst getName] [$master getName]]
+  }
 }
 set die [$block getDieArea]
 set units [$block getDbUnitsPerMicron]
 puts $signoff [format "cells %d macros %d" $logic_cells $macros]
 puts $signoff [format "die %.3f %.3f" \
   [expr {double([$die dx]) / $units}] [expr {double([$die dy]) / $units}]]
+
+# Registers behind each clock gate, and the worst enable slack over the corners
+foreach gate $gates {
+  lassign $gate name master
+  set sinks [get_fanout -from [get_pins $name/GCLK] -endpoints_only]
+  set enable [get_pins $name/ENA]
+  puts $signoff [format "clock gate %s cell %s registers %d enable setup %.2f hold %.2f" \
+    $name $master [llength $sinks] \
+    [get_property $enable slack_max] [get_property $enable slack_min]]
+}
 close $signoff
 
 # Keep the worst paths of each corner for review
@@ -56,5 +78,18 @@ close $paths
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -format full_clock_expanded >> $paths_path
   report_checks -path_delay min -corner $corner -format full_clock_expanded >> $paths_path
+}
+
+# Show the clock of a register behind each gate through the tree and the gate
+foreach gate $gates {
+  set name [lindex $gate 0]
+  set enable [get_pins $name/ENA]
+  set sink [lindex [get_fanout -from [get_pins $name/GCLK] -endpoints_only -only_cells] 0]
+  foreach corner $::env(CORNERS) {
+    report_checks -to $enable -path_delay min_max -corner $corner \
+      -format full_clock_expanded >> $paths_path
+    report_checks -to $sink -path_delay max -corner $corner \
+      -format full_clock_expanded >> $paths_path
+  }
 }
 puts "pnr_signoff: wrote $signoff_path"
