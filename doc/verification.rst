@@ -135,6 +135,10 @@ Top-level testbench
      - ordered fill claims with earlier and later claims on one tag aborted, fills arriving late and after those of later jobs, a claim aborted with its fill in a slot or streaming in, and an orphan fill
    * - ``deadline_stall``, ``deadline_drain``
      - deadlines expiring while records wait for the write channel or for a write response, with the reorder buffer full, with one core offline, draining or waking
+   * - ``live_tags``
+     - one-pair jobs posted behind held write responses until the queue stays full, so that every job tag that the block can hold is live, a new tag refused on the full queue (result 2), and after one response every tag still live refused (result 4) and the freed tag accepted again
+   * - ``ring_page``
+     - a ring of 16 records with a 4 KB boundary at slot 8, where the host frees the ring with the writer stalled 7 down to 1 records below the boundary and eight records ready, so that each next burst must end at the boundary
 
 For a job with a deadline or an abort, each record must equal the model's, or be aborted with the model's pair identity, A' and generation and the fixed fields that the interface specification gives, or be skipped with those fixed fields. Skipped records must close their job. Every other job must match the model exactly. ``IRQ_STATUS.ABORTED`` must be set exactly when an aborted or skipped record was written since it was cleared. The deadline tests add three checks for a job with a deadline of D cycles. A decoded record that was not aborted must report at most D decoder cycles, an aborted one at most D + 32, and no record whose burst address was accepted less than D cycles after the doorbell may be aborted or skipped.
 
@@ -153,11 +157,11 @@ The tests run in the following sets. CI runs the two small-build sets and the la
      - in ``make ci``
    * - ``top-test``, ``top-cov-a``, ``top-cov-b``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 27 and 22 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 28 and 23 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
      - under Verilator
    * - ``top-large-test``, ``top-cov-large``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks`` (``TOP_TESTS_LARGE``)
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks``, ``live_tags``, ``ring_page`` (``TOP_TESTS_LARGE``)
      - under Verilator
    * - ``top-abort-test``
      - small
@@ -215,9 +219,9 @@ Every unit except the clock gate carries concurrent assertions written with the 
    * - ``AwNotWhenStopped``, ``ArNotWhenStopped``, ``FillNotWhenStopped``
      - No record burst, table read burst or fill starts while ``CTRL.STOP`` is set.
 
-``make top-planted`` shows that the checks can fail. It applies each deliberate test bug of ``dv/tests/cases/top/planted.tsv`` to a copy of the RTL in ``build/toptb/planted``, runs the named tests of the small build on the copy, and counts the bug as caught when the run fails and its log holds the row's message. The target fails on a bug that is not caught. The bugs are one-line changes: a burst length one beat longer than the data sent (``WLastOnLastBeat``), ``awready`` and ``tready`` raised in reset (``NoReadyInReset``), a write response held after it was taken (``AxilBAfterWrite``), an unknown ``irq_o`` (``IrqKnown``), a write strobe cleared (``WStrobeFull``), a burst address moved to 32 bytes below a 4 KB boundary (``AwInPage``), a record burst started under ``STOP`` (``AwNotWhenStopped``), a read address offered during the read burst (``ArOneOutstanding``) and a read address that moves while it waits (``ArHeld``). At seed 1 all ten are caught, and the target took about three minutes. It is not part of ``make ci``. The burst length bug was also run by hand in a Verilator build of the small testbench with ``smoke``, and ``WLastOnLastBeat`` fired there too.
+``make top-planted`` shows that the checks can fail. It applies each deliberate test bug of ``dv/tests/cases/top/planted.tsv`` to a copy of the RTL in ``build/toptb/planted``, runs the named tests of the small build on the copy, and counts the bug as caught when the run fails and its log holds the row's message. The target fails on a bug that is not caught. The bugs are one-line changes: a burst length one beat longer than the data sent (``WLastOnLastBeat``), ``awready`` and ``tready`` raised in reset (``NoReadyInReset``), a write response held after it was taken (``AxilBAfterWrite``), an unknown ``irq_o`` (``IrqKnown``), a write strobe cleared (``WStrobeFull``), a burst address moved to 32 bytes below a 4 KB boundary (``AwInPage``), a record burst started under ``STOP`` (``AwNotWhenStopped``), a read address offered during the read burst (``ArOneOutstanding``) a read address that moves while it waits (``ArHeld``), and the 4 KB term dropped from the burst size of ``cb_out``, which ``ring_page`` must catch through the host memory's 4 KB check (``crosses 4 KB``). At seed 1 all eleven are caught, and the target took three and a half minutes. The 4 KB row reported a crossing burst in each of the seven steps of ``ring_page``. It is not part of ``make ci``. The burst length bug was also run by hand in a Verilator build of the small testbench with ``smoke``, and ``WLastOnLastBeat`` fired there too.
 
-Dropping the 4 KB limit from the burst size in ``cb_out`` is not caught by the top-level tests ``ring`` and ``doorbell`` at seed 1, because none of their bursts reaches a 4 KB boundary with more records ready than fit below it. ``test-cb-out`` catches it (``NoPageCross`` and the testbench's own 4 KB check).
+Dropping the 4 KB limit from the burst size in ``cb_out`` (row ``page_limit_dropped``) is caught by ``ring_page`` and by ``test-cb-out`` (``NoPageCross`` and the testbench's own 4 KB check), each run once on the same copy at seed 1. The older tests ``ring`` and ``doorbell`` miss it at seed 1, because none of their bursts reaches a 4 KB boundary with more records ready than fit below it.
 
 Verilator build and coverage
 ----------------------------
@@ -380,7 +384,7 @@ The cover points of the test plan are the cover properties of the RTL in the tab
      - every live job tag in use
      - missed
 
-In the ``.ci/run`` above, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test keeps every live job tag in use at once.
+In the ``.ci/run`` above, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test kept every live job tag in use at once. ``live_tags`` was added to the small and large CI sets for it. Run alone at seed 1 in the coverage builds of ``top-cov-a`` and ``top-cov-large``, it hit ``Full`` in 4,997 cycles in the small build and 7,295 in the large one. The table gives the status of that ``.ci/run``.
 
 Random initial state
 --------------------
@@ -649,8 +653,8 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
    * - ``synth``
      - synthesis of one unit or build with area and timing reports
      - no
-   * - ``netlist-sim``, ``netlist-sim-long``, ``netlist-sim-fault``
-     - top-level tests on the synthesized netlist of the small build, from X, with the control outputs checked after every reset, and a planted reset fault in a copy of the netlist that the check must find
+   * - ``netlist-sim``, ``netlist-sim-build``, ``netlist-sim-long``, ``netlist-sim-fault``
+     - top-level tests on the synthesized netlists of both builds (``smoke``, ``dci``, ``reset`` and ``regs`` on the small build, the same without ``dci`` on the large one), from X, with the control outputs checked after every reset, the two small CI sets on one netlist, and a planted reset fault in a copy of the netlist that the check must find
      - no
    * - ``pnr``
      - synthesis, layout and equivalence of the routed netlist, unit by unit

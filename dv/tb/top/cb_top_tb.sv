@@ -121,6 +121,7 @@ module cb_top_tb #(
   import "DPI-C" function int tb_expect(input int job, input int pair, input int generation,
                                         output bit [255:0] record);
   import "DPI-C" function void tb_model_reset();
+  import "DPI-C" function int tb_id_value();
 
   // Clock and resets
   logic clk = 1'b0;
@@ -1254,6 +1255,7 @@ module cb_top_tb #(
   `include "cb_top_tb_sched.svh"
   `include "cb_top_tb_tbl.svh"
   `include "cb_top_tb_stop.svh"
+  `include "cb_top_tb_ring.svh"
 
   // Test runner
   initial begin
