@@ -30,6 +30,8 @@ constexpr double kFalseAlarmRatio = 1.5;
 constexpr int kDisabled = 0xFFFF;
 constexpr int kMinSamples = 1000;
 constexpr int kMinCodeSamples = 200;
+// Correct decodes of each run in a threshold's cell, ln(20) / (0.001 / 3) rounded up
+constexpr long kThresholdSamples = 9000;
 constexpr uint16_t kRntiList[8] = {0x4601, 0x1234, 0xFFFF, 0x0001, 0xBEEF, 0x5A5A, 0x00C3, 0x8000};
 
 // One code with its own SNR points
@@ -1242,64 +1244,33 @@ Calibration calibrate_family(const std::vector<Run> &runs, size_t f) {
     }
   }
 
-  // Thresholds by checkpoint, then set from 0 up: the smallest value that ends no correct
-  // decode that the stop bits leave. Losses to a threshold fall on the frames nearest the 1%
-  // point, where they move the curve most, and a noise-only candidate's best metric lies below
-  // that of correct decodes, so the thresholds take none of the allowance.
-  std::vector<long> stop_lost = lost;
+  // Thresholds by checkpoint, then set from 0 up, at the largest metric of the correct decodes
+  // that the stop bits leave. A cell gets one only when each of its runs holds
+  // kThresholdSamples such decodes. The largest of 9,000 lies below the 99.967% point with
+  // probability 0.99967^9000 = 5%, so the three checkpoints of a set then end at most 0.1% of
+  // its correct decodes at 95% confidence. A few hundred decodes do not reach that tail.
   for (int c = 0; c < cbm::kNumClasses; c++) {
     for (int k = 0; k < 3; k++) {
       for (int set = 0; set < cbm::kNumSets; set++) {
-        std::vector<int> values;
-        bool eligible = false, covered = true;
+        int limit = -1;
+        bool enough = true, covered = true;
         for (size_t r = 0; r < run_count; r++) {
           const Run &run = runs[r];
           if (run.code_class != c) continue;
           if ((calibration.stop[set][run.level_index] >> run.bucket) & 1) continue;
           covered = covered && (run.top_set[f] > set ||
                                 (set == cbm::kNumSets - 1 && run.top_set[f] == set));
-          int in_set = 0;
+          long live = 0;
           for (const Sample &sample : run.samples[f]) {
-            if (sample.set != set || sample.metric[k] < 0) continue;
-            in_set++;
-            if (!sample_lost(calibration, run, sample)) values.push_back(sample.metric[k]);
+            if (sample.set != set || sample.metric[k] < 0 || sample_lost(calibration, run, sample))
+              continue;
+            live++;
+            limit = std::max(limit, static_cast<int>(sample.metric[k]));
           }
-          eligible = eligible || in_set >= kMinCodeSamples;
+          if (live > 0 && live < kThresholdSamples) enough = false;
         }
-        if (!eligible || !covered || values.empty()) continue;
-        std::sort(values.begin(), values.end());
-        values.erase(std::unique(values.begin(), values.end()), values.end());
-
-        // Extra losses of each run at a threshold, as the count of its live samples above it
-        auto fits = [&](int limit) {
-          for (size_t r = 0; r < run_count; r++) {
-            const Run &run = runs[r];
-            if (run.code_class != c) continue;
-            long budget = stop_lost[r];
-            long extra = 0;
-            for (const Sample &sample : run.samples[f])
-              if (sample.set == set && sample.metric[k] > limit &&
-                  !sample_lost(calibration, run, sample))
-                extra++;
-            if (lost[r] + extra > budget) return false;
-          }
-          return true;
-        };
-        size_t low = 0, high = values.size() - 1;
-        while (low < high) {
-          size_t middle = (low + high) / 2;
-          if (fits(values[middle])) high = middle; else low = middle + 1;
-        }
-        int limit = std::min(kDisabled - 1, values[low]);
-        for (size_t r = 0; r < run_count; r++) {
-          const Run &run = runs[r];
-          if (run.code_class != c) continue;
-          for (const Sample &sample : run.samples[f])
-            if (sample.set == set && sample.metric[k] > limit &&
-                !sample_lost(calibration, run, sample))
-              lost[r]++;
-        }
-        calibration.threshold[set][c][k] = limit;
+        if (!enough || !covered || limit < 0) continue;
+        calibration.threshold[set][c][k] = std::min(kDisabled - 1, limit);
       }
     }
   }
