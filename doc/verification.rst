@@ -78,7 +78,7 @@ With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of
 
 ``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.sv`` defines ``CB_TB_SLICE`` and includes the core testbench). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
-``make core-checkpoint`` runs a sequence of its own. It loads the committed ib4 sets with the generated boundaries, then the ib3 sets, and gives each family 200 noise-only candidates of code class 2 (level 1, A = 77 to 84, so N = 128 and K = 101 to 108) at Es/N0 from -4 to 12 dB, with eight RNTIs, list sizes 2, 4 and 8, and half of the pairs forced to a random set. Every result is compared with the model as above. From the model's result of each pair the testbench sorts how the decode ended: stopped by its stop bit, at a checkpoint (a best metric tested there above the threshold of its set, class and checkpoint), on failed CRC bits, or at the last leaf. The run fails unless the model ends at least one pair at a checkpoint. On seed 1 with the images calibrated over every K bucket (commit e2bccbe) the model ended 11 of the 400 pairs at a checkpoint, stopped 192 by their stop bits and ended 197 on failed CRC bits, and every result matched. Set 15 is the only set of either family with class-2 thresholds, so only pairs forced to it can end at a checkpoint.
+``make core-checkpoint`` runs a sequence of its own. It loads the committed ib4 sets with the generated boundaries, then the ib3 sets, with the class-2 thresholds of the odd sets replaced by 0 at all three checkpoints, and gives each family 200 noise-only candidates of code class 2 (level 1, A = 77 to 84, so N = 128 and K = 101 to 108) at Es/N0 from -4 to 12 dB, with eight RNTIs, list sizes 2, 4 and 8, and half of the pairs forced to a random set. Every result is compared with the model as above. From the model's result of each pair the testbench sorts how the decode ended: stopped by its stop bit, at a checkpoint (a best metric tested there above the threshold of its set, class and checkpoint), on failed CRC bits, or at the last leaf. The run fails unless the model ends at least one pair at a checkpoint. The thresholds are replaced because the calibration sets none at its sample size (see the guide of the model sweeps), and with the committed images alone the model ends no pair at a checkpoint and the run fails. On seed 1 (commit be619b6) the model ended 81 of the 400 pairs at a checkpoint, stopped 192 by their stop bits and ended 127 on failed CRC bits, and every result matched.
 
 Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end.
 

@@ -3,6 +3,7 @@
 
 import argparse
 import sys
+import zlib
 from pathlib import Path
 
 import numpy as np
@@ -50,6 +51,7 @@ STOP_CANDIDATES = 30
 CHECKPOINT_SIZES = tuple(range(77, 85))
 CHECKPOINT_ES_N0 = (-4.0, 12.0)
 CHECKPOINT_FORCED = 0.5
+CHECKPOINT_CLASS = 2
 
 
 def random_image(rng, three_bit):
@@ -317,13 +319,31 @@ def point_name(point):
     return f"al{level}_a{a}_ib{bits}"
 
 
-def load_family(writer, bits, generation):
+def with_class_thresholds(data, code_class, values):
+    """Image with the checkpoint thresholds of one class replaced and its CRC made again"""
+    word = int.from_bytes(data, "little")
+    for k, value in enumerate(values):
+        position = cbm_image.TAIL_BIT + cbm_image.THRESHOLD_BIT + cbm_image.CLASS_BITS * code_class
+        position += 16 * k
+        word = (word & ~(0xFFFF << position)) | (value << position)
+    image = bytearray(word.to_bytes(cbm_image.IMAGE_BYTES, "little"))
+    crc = zlib.crc32(bytes(image[:cbm_image.CRC_BYTE]))
+    image[cbm_image.CRC_BYTE:cbm_image.CRC_BYTE + 4] = crc.to_bytes(4, "little")
+    return bytes(image)
+
+
+def load_family(writer, bits, generation, checkpoint=False):
     """Load the information-bottleneck family and let the core choose the set"""
     writer.wait()
     for number in range(16):
         data = (IMAGES / f"ib{bits}_{number:02d}.bin").read_bytes()
         if len(data) != 1024:
             raise SystemExit(f"gen_core_cases: ib{bits}_{number:02d}.bin is {len(data)} bytes")
+
+        # Give class 2 thresholds of 0 in the odd sets. The calibration sets none at its
+        # sample size, and a set read off by one then ends a different share of the pairs.
+        if checkpoint and number % 2 == 1:
+            data = with_class_thresholds(data, CHECKPOINT_CLASS, (0, 0, 0))
         writer.bank(number, data)
     boundaries = [int(word) for word in (IMAGES / "boundaries.txt").read_text().split()]
     if len(boundaries) != 15:
@@ -438,13 +458,14 @@ def accuracy_cases(args):
 
 
 def checkpoint_cases(args):
-    """Noise-only candidates of code class 2 on each committed family, half on a forced set"""
+    """Noise-only class-2 candidates on each committed family with class-2 thresholds in its odd
+    sets, half of them on a forced set"""
     rng = np.random.default_rng((args.seed, 0x4350))
     with open(args.output, "w", encoding="ascii") as handle:
         writer = Writer(handle)
         slot = 1
         for generation, bits in enumerate((4, 3), start=1):
-            load_family(writer, bits, generation)
+            load_family(writer, bits, generation, checkpoint=True)
             print(f"gen_core_cases: ib{bits}, {args.pairs} noise-only class-2 candidates", flush=True)
             written = 0
             while written < args.pairs:
