@@ -78,7 +78,7 @@ With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of
 
 ``make core-slice`` builds the same testbench around ``cb_core_slice`` (``cb_core_slice_tb.sv`` defines ``CB_TB_SLICE`` and includes the core testbench). The online bit is driven in phases (steady on, steady off, toggled every cycle, random every cycle), and whenever a draining core is about to close its gate the bit is toggled every cycle for 16 cycles with a 30 % chance. Pairs are offered throughout, and 10 % of them are killed. Up to ``CORE_SLICE_RESETS`` (4) resets are applied while the core drains with a pair or sits offline, and the pairs they take are dropped from the scoreboard. The testbench checks the state sequence of the interface specification, that no pair is taken outside the online state, that the outputs are masked while offline or waking, that the gate closes only after a cycle with the bit clear and that the gated clock has no edge while offline. It fails unless gatings, wake-ups, drains ended by the bit, cycles waking with the bit clear, pairs offered while stopped, bit changes within two cycles of a gating edge and resets all occur.
 
-``make core-checkpoint`` runs a sequence of its own. It loads the committed ib4 sets with the generated boundaries, then the ib3 sets, with the class-2 thresholds of the odd sets replaced by 0 at all three checkpoints, and gives each family 200 noise-only candidates of code class 2 (level 1, A = 77 to 84, so N = 128 and K = 101 to 108) at Es/N0 from -4 to 12 dB, with eight RNTIs, list sizes 2, 4 and 8, and half of the pairs forced to a random set. Every result is compared with the model as above. From the model's result of each pair the testbench sorts how the decode ended: stopped by its stop bit, at a checkpoint (a best metric tested there above the threshold of its set, class and checkpoint), on failed CRC bits, or at the last leaf. The run fails unless the model ends at least one pair at a checkpoint. The thresholds are replaced because the calibration sets none at its sample size (see the guide of the model sweeps), and with the committed images alone the model ends no pair at a checkpoint and the run fails. On seed 1 (commit be619b6) the model ended 81 of the 400 pairs at a checkpoint, stopped 192 by their stop bits and ended 127 on failed CRC bits, and every result matched.
+``make core-checkpoint`` runs a sequence of its own. It loads the committed ib4 sets with the generated boundaries, then the ib3 sets, with the class-2 thresholds of the odd sets replaced by 0 at all three checkpoints, and gives each family 200 noise-only candidates of code class 2 (level 1, A = 77 to 84, so N = 128 and K = 101 to 108) at Es/N0 from -4 to 12 dB, with eight RNTIs, list sizes 2, 4 and 8, and half of the pairs forced to a random set. Every result is compared with the model as above. From the model's result of each pair the testbench sorts how the decode ended: stopped by its stop bit, at a checkpoint (a best metric tested there above the threshold of its set, class and checkpoint), on failed CRC bits, or at the last leaf. The run fails unless the model ends at least one pair at a checkpoint. The thresholds are replaced because the calibration sets none at its sample size (see the guide of the model sweeps), and with the committed images alone the model ends no pair at a checkpoint and the run fails. On seed 1 with the images of commit be619b6 the model ended 81 of the 400 pairs at a checkpoint, stopped 192 by their stop bits and ended 127 on failed CRC bits, and every result matched.
 
 Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end.
 
@@ -699,7 +699,7 @@ On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed
      - 2,000 AWGN frames at each of the 12 accuracy points (levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets), every result compared with the model. It found 0 mismatches in 24,000 frames at seed 1, and again on the images calibrated over every K bucket (commit e2bccbe, ``CORE_AGREE_JOBS=2``, 767 s).
      - no
    * - ``core-noise``
-     - the same at levels 4 and 8, A = 140, with 300 noise-only candidates each (``CORE_NOISE_PAIRS``) on the ib4 and on the ib3 sets, one simulation a code and family, ``CORE_NOISE_JOBS`` (2) at once. A share above 40 % is reported, and only a mismatch or a failed run fails. With 2,000 candidates a code (``make core-noise CORE_NOISE_PAIRS=2000``, seed 1, commit e2bccbe, 121 s on two jobs) the noise-only decodes took 1 % of a full decode at level 4 and 12 % at level 8 with both families, every result equal to the model.
+     - the same at levels 4 and 8, A = 140, with 300 noise-only candidates each (``CORE_NOISE_PAIRS``) on the ib4 and on the ib3 sets, one simulation a code and family, ``CORE_NOISE_JOBS`` (2) at once. A share above 40 % is reported, and only a mismatch or a failed run fails. With 2,000 candidates a code (``make core-noise CORE_NOISE_PAIRS=2000``, seed 1, on the images of commit be619b6, 52 s on two jobs) the noise-only decodes took 1 % of a full decode at level 4 and 12 % at level 8 with both families, every result equal to the model.
      - no
    * - ``top-test``, ``top-large-test``, ``top-smoke``, ``top-long``, ``top-large-throughput``
      - the top-level sets above in the simulator
