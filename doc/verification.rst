@@ -767,11 +767,11 @@ Evictions occur at small seeds 4, 5 and 28 and large seeds 3, 28 and 40. At smal
 Not yet verified
 ----------------
 
-* The gated clock of a core is simulated with the PDK's model of the clock-gate cell (``core-slice-icg``) and in the netlist of the small build (``netlist-sim``), but no layout, clock-tree timing or equivalence check covers it, because ``cb_core_slice`` and ``cb_top`` have not been laid out.
-* The early-termination target is met on the RTL at N = 512, K = 164, L = 8 (``make core-noise CORE_NOISE_PAIRS=2000``) but missed in the model at every A = 12 code of the accuracy table (64.3 % to 73.7 %), at AL 2 with A = 44 (55.2 % with ib4) and at nine of the eleven AL 8 bucket codes of ``sweep-noise`` with ib4 (79.5 % to 96.0 %).
-* The 4-bit accuracy target is missed at AL 2, A = 12 (0.50 dB, 0.16 dB with termination off) and AL 8, A = 12 (0.32 dB), and at LLRs 1 dB smaller at AL 4 and AL 8 with A = 12 (``make sweep-accuracy``, 20,000 frames a point). The 3-bit target is met at every code and both scales.
+* The gated clock of a core is simulated with the PDK's model of the clock-gate cell (``core-slice-icg``) and in the netlists of both builds (``netlist-sim``). ``cb_core_slice`` was laid out once, whole, on the RTL before the timing changes, with the gated clock timed through its clock tree and the clock-gate cell and the routed netlist proved equal to that RTL, but it missed hold at BC by 2.16 ps. It has not been laid out on the release RTL, and ``cb_top`` has not been laid out.
+* The early-termination target is met on the RTL at N = 512, K = 164, L = 8 (``make core-noise CORE_NOISE_PAIRS=2000``) but missed in the model at every A = 12 code of the accuracy table (64.3 % to 73.7 %), at AL 2 with A = 28 and 44 (69.2 % and 55.2 % with ib4) and at nine of the eleven AL 8 bucket codes of ``sweep-noise`` with ib4 (79.5 % to 96.0 %).
+* The committed images have no checkpoint thresholds, because the calibration at 300 frames a point reaches no cell with the 9,000 correct decodes that a threshold needs. ``core-checkpoint`` therefore loads thresholds of its own to end class-2 decodes at a checkpoint.
+* The 4-bit accuracy target is missed at AL 8, A = 12 (0.32 dB, the same with termination off), and at LLRs 1 dB smaller at AL 4 and AL 8 with A = 12 (``make sweep-accuracy``, 20,000 frames a point). The 3-bit target is met at every code and both scales.
 * The false-alarm target is shown for ib4 (0 alarms against 5, 95 % range of the ratio 0 to 1.09) but not for ib3 (5 against 5, range 0.23 to 4.35), because neither decoder gives enough alarms in 200,000 noise-only candidates per code (``make sweep-falsealarm``).
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
-* The coverage figures above were measured with the top-level runs from zero contents. ``make coverage`` has not been run since the top-level runs start from random contents.
-* The netlist runs start from X, not from random contents. The netlists of both builds of the release RTL have run ``smoke``, ``reset`` and ``regs``, and the small one ``dci`` as well (``netlist-sim``). The two small CI sets ran on an older netlist of the small build (``netlist-sim-long``), and the abort, long and large-build sets have not run on a netlist. Layout and the equivalence check of the routed netlist have been run on units up to ``cb_pe`` (``make pnr``), not on ``cb_core``, ``cb_core_slice`` or ``cb_top``.
+* The netlist runs start from X, not from random contents. The netlists of both builds of the release RTL have run ``smoke``, ``reset`` and ``regs``, and the small one ``dci`` as well (``netlist-sim``). The two small CI sets ran on an older netlist of the small build (``netlist-sim-long``), and the abort, long and large-build sets have not run on a netlist.
