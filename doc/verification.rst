@@ -457,7 +457,7 @@ The three top-level CI sets were run once from random contents at seeds 1, 2 and
    * - ``TOP_TESTS_LARGE`` (29 tests, 6 random jobs), large build, Verilator
      - pass, 2,104 s
      - pass, 2,116 s
-     - not finished, the first 21 tests passed with no error line
+     - pass in two runs: the first was stopped after its first 21 tests had passed with no error line, and the other 8 tests then passed in a run of their own from random contents at the same seed, 401 s
    * - ``top-test-a``, simulator
      - pass, 64 s
      - pass, 73 s
