@@ -257,7 +257,7 @@ The target then merges the data files of every share and runs ``dv/coverage/cove
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with its file and the reason. A row excludes the lines from ``function`` to ``endfunction``. The nine rows are constant functions that build ROM tables at elaboration (in ``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``, ``cb_path_crc`` and ``cb_tbl``) or are called only by such functions. They run before time zero, so no test can reach their lines.
 
-The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a clean clone of commit b3a5ba2 (seed 1, top-level runs from zero contents). Every test of the three runs passed, both totals are above 90 %, and the lowest unit is ``cb_pe`` at 97.1 % of lines and ``cb_path`` at 95.8 % of branches.
+The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a clean clone of commit 1372754 (seed 1, top-level runs from random contents). Every share of the three sets passed, both totals are above 90 %, and the lowest unit is ``cb_pe`` at 97.0 % of lines and ``cb_pe`` at 96.2 % of branches.
 
 .. list-table::
    :header-rows: 1
@@ -272,20 +272,20 @@ The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a
      - 210/210 (100.0 %)
      - 92/92 (100.0 %)
    * - ``cb_llr_in``
-     - 255/259 (98.5 %)
-     - 95/97 (97.9 %)
+     - 260/264 (98.5 %)
+     - 96/99 (97.0 %)
    * - ``cb_out``
      - 131/133 (98.5 %)
      - 50/51 (98.0 %)
    * - ``cb_path``
-     - 948/961 (98.6 %)
-     - 300/313 (95.8 %)
+     - 967/970 (99.7 %)
+     - 309/315 (98.1 %)
    * - ``cb_pe``
-     - 165/170 (97.1 %)
-     - 49/51 (96.1 %)
+     - 163/168 (97.0 %)
+     - 51/53 (96.2 %)
    * - ``cb_plan``
-     - 287/288 (99.7 %)
-     - 97/98 (99.0 %)
+     - 289/289 (100.0 %)
+     - 98/98 (100.0 %)
    * - ``cb_quant``
      - 230/232 (99.1 %)
      - 104/106 (98.1 %)
@@ -293,7 +293,7 @@ The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a
      - 174/174 (100.0 %)
      - 69/69 (100.0 %)
    * - ``cb_sched``
-     - 501/506 (99.0 %)
+     - 502/506 (99.2 %)
      - 166/167 (99.4 %)
    * - ``cb_tbl``
      - 182/184 (98.9 %)
@@ -305,8 +305,8 @@ The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a
      - 24/24 (100.0 %)
      - 13/13 (100.0 %)
    * - all units
-     - 3,314/3,351 (98.9 %)
-     - 1,207/1,232 (98.0 %)
+     - 3,339/3,364 (99.3 %)
+     - 1,220/1,238 (98.5 %)
 
 Cover points
 ------------
@@ -387,9 +387,9 @@ The cover points of the test plan are the cover properties of the RTL in the tab
    * - ``cb_sched_live``
      - ``Full``
      - every live job tag in use
-     - missed
+     - hit
 
-In the ``.ci/run`` above, 16 of the 17 points were hit. ``Full`` of the live-tag list was missed, because no top-level test kept every live job tag in use at once. ``live_tags`` was added to the small and large CI sets for it. Run alone at seed 1 in the coverage builds of ``top-cov-a`` and ``top-cov-large``, it hit ``Full`` in 4,997 cycles in the small build and 7,295 in the large one. The table gives the status of that ``.ci/run``.
+In the ``.ci/run`` above, all 17 points were hit. ``Full`` of the live-tag list is reached by ``live_tags`` in the small and large CI sets.
 
 Random initial state
 --------------------
@@ -588,9 +588,9 @@ Make targets
 
 ``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
-On a clean clone of commit b3a5ba2 with an empty home folder, ``.ci/run`` passed in 50 minutes 47 seconds on four jobs (3,045 s for ``make ci``, 117 minutes of processor time), while a second ``.ci/run`` pinned to two other cores (``taskset -c 6,7``) shared the 8-core machine. That run, on commit 5325046, which differs only in documents, passed in 70 minutes 30 seconds on two jobs (4,223 s for ``make ci``). In those runs the long pole was ``top-cov-large``: the large coverage build, which Verilator writes as some 250 C++ files, followed by the 29 tests of the large set in one run. An earlier run of the CI branch pinned to two cores on a heavily loaded machine stopped at a failure after 40 minutes, before the top-level sets had run.
+On a clean clone of commit 1372754 with an empty home folder and nothing else running on the 8-core machine, ``.ci/run`` passed in 23 minutes 22 seconds on four jobs (1,397 s for ``make ci``, 120 minutes of processor time), with the top-level sets from random contents and the shares described above. The time pinned to two cores has not been measured on this layout; with 120 minutes of processor time it cannot come under an hour. Earlier, before the shares, ``.ci/run`` took 50 minutes 47 seconds on four jobs (commit b3a5ba2) and 70 minutes 30 seconds pinned to two cores (commit 5325046), the two runs side by side, with ``top-cov-large`` as the long pole.
 
-``make -j4 ci`` on commit 8c3a3c8 (seed 1, top-level runs from zero contents), on an empty build folder, passed in 66 minutes 41 seconds with 113 minutes of processor time. Other jobs held the 8-core machine at a load average of 12 to 25 throughout, so that time is no measure of CI on an idle machine. The processor times of the longest jobs are in the table below. The large build took 16 minutes in Verilator and 32 minutes to compile, mostly on a single job while short tests held the other slots, so the coverage builds now compile on jobs of their own. Note also that make starts a target whose prerequisites finish during its pass over the targets only on its next pass, so in that run the small shares started 8 minutes after their build and ``core-slice-icg`` 14 minutes after its pair sequence, once every short test had been started. The half-hour aim on an idle machine is not yet shown by a run of this layout.
+``make -j4 ci`` on commit 8c3a3c8 (seed 1, top-level runs from zero contents), on an empty build folder, passed in 66 minutes 41 seconds with 113 minutes of processor time. Other jobs held the 8-core machine at a load average of 12 to 25 throughout, so that time is no measure of CI on an idle machine. The processor times of the longest jobs are in the table below. The large build took 16 minutes in Verilator and 32 minutes to compile, mostly on a single job while short tests held the other slots, so the coverage builds now compile on jobs of their own. Note also that make starts a target whose prerequisites finish during its pass over the targets only on its next pass, so in that run the small shares started 8 minutes after their build and ``core-slice-icg`` 14 minutes after its pair sequence, once every short test had been started. The run on an idle machine is given above.
 
 .. list-table::
    :header-rows: 1
