@@ -127,4 +127,4 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters. The timing changes to `cb_pe`, the path sequencer, `cb_plan_tree` and `cb_path_post` were checked by the tests and assertions only, not by `eq-rtl`. | proof run time, new ports |
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
 | The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset` and `regs` (small) and `smoke`, `reset` and `regs` (large). Only the 14 control outputs are checked for known values after reset, not the address and data outputs. | netlist simulation run time |
-| The CI time pinned to two cores was not measured on the release commit. `make ci` takes 120 minutes of processor time, so on two cores it cannot come under an hour. | session time; processor time of the CI sets |
+| The CI time pinned to two cores was not measured on the release commit. `make ci` takes 120 minutes of processor time, so on two cores it cannot come under an hour. | processor time of the CI sets, and the time taken by the release runs |
