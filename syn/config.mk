@@ -46,6 +46,11 @@ export PLACE_DENSITY ?= 0.60
 # Per-unit floorplans
 include $(CB_ROOT)/syn/pnr_units.mk
 
+# Repair margins in ps, for the flow's setup and hold repair and the second hold repair.
+# Routing takes a few ps of the slack that repair builds, so repair aims above zero.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 8
+
 # Second hold repair after the clock tree, with buffers up to this share of the cells
 export CB_HOLD_BUFFER_PERCENT ?= 60
 export POST_CTS_TCL = $(CB_ROOT)/syn/pnr_hold.tcl

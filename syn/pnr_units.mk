@@ -5,3 +5,11 @@
 ifneq ($(PNR_UTILIZATION_$(CB_TOP)),)
 export CORE_UTILIZATION = $(PNR_UTILIZATION_$(CB_TOP))
 endif
+
+# Repair margins in ps, where a unit needs other than config.mk gives
+ifneq ($(PNR_SETUP_MARGIN_$(CB_TOP)),)
+export SETUP_SLACK_MARGIN = $(PNR_SETUP_MARGIN_$(CB_TOP))
+endif
+ifneq ($(PNR_HOLD_MARGIN_$(CB_TOP)),)
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN_$(CB_TOP))
+endif
