@@ -676,6 +676,25 @@ module cb_core
              result_valid_o && (result_o.status == STATUS_INVALID) |-> result_empty)
   `CB_ASSERT(SegmentResultFields, path_done && plan_uci |-> segment_result_ok)
   `CB_ASSERT(DciPayloadInRecord, path_done && !plan_uci |-> path_payload[PayloadW-1:MaxA] == '0)
+
+  // Cover the UCI code classes
+`ifndef CB_ASSERT_OFF
+  logic cover_uci_start;
+  logic cover_crc6;
+  logic cover_pc_wm;
+  assign cover_uci_start = front_start && fe_pair_q.uci;
+  assign cover_crc6 = uci_crc6(fe_pair_q.seg_a_len);
+  assign cover_pc_wm = uci_pc_wm(fe_pair_q.seg_a_len, fe_pair_q.e_len);
+`endif
+  `CB_COVER(UciCrc6, cover_uci_start && cover_crc6)
+  `CB_COVER(UciCrc11, cover_uci_start && !cover_crc6)
+  `CB_COVER(UciPcWithoutWeight, cover_uci_start && cover_crc6 && !cover_pc_wm)
+  `CB_COVER(UciPcWithWeight, cover_uci_start && cover_pc_wm)
+  `CB_COVER(UciRepetition, cover_uci_start && (fe_rm_mode == RM_REPETITION))
+  `CB_COVER(UciPuncture, cover_uci_start && (fe_rm_mode == RM_PUNCTURE))
+  `CB_COVER(UciShorten, cover_uci_start && (fe_rm_mode == RM_SHORTEN))
+  `CB_COVER(UciFiller, cover_uci_start && fe_pair_q.filler)
+
   `CB_ASSERT_KNOWN(PairReadyKnown, pair_ready_o)
   `CB_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `CB_ASSERT_KNOWN(SwapKnown, swap)

@@ -707,6 +707,10 @@ module cb_out
   `CB_COVER(UciPageSplit, uci_start && (uci_burst == page_room_q) && (page_room_q < uci_left_q))
   `CB_COVER(UciRingEndSplit, uci_start && (uci_burst == ring_room_q) && (ring_room_q < uci_left_q))
   `CB_COVER(UciWaitsForSpace, stall_q && uci_held_q && !uci_started_q)
+  `CB_COVER(UciHeaderOnlyRecord, cap_pop && (rec_header.slots == SlotCountW'(1)))
+  `CB_COVER(UciTwoSlotRecord, cap_pop && (rec_header.slots == SlotCountW'(2)))
+  `CB_COVER(UciFiveSlotRecord, cap_pop && (rec_header.slots == SlotCountW'(5)))
+  `CB_COVER(UciLongestRecord, cap_pop && (rec_header.slots == SlotCountW'(UciMaxSlots)))
 
 `ifndef CB_ASSERT_OFF
   // Keep the read index that the space check of the burst in flight saw

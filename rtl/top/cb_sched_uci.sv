@@ -293,7 +293,9 @@ module cb_sched_uci
   `CB_ASSERT(InflightInRange, inflight_cw_q <= InflightW'(Stages))
   `CB_ASSERT(SecondSegmentOnlyWhenTwo, walk_valid_q && walk_seg_q |-> walk_q.two_seg)
   `CB_ASSERT(NoFetchAtJobEnd, job_end |=> !inflight_q && !raw_valid_q && !seg_valid_q)
+  `CB_COVER(OneSegmentCodeword, emit && !walk_q.two_seg && !walk_q.invalid)
   `CB_COVER(TwoSegmentCodeword, emit && walk_seg_q)
+  `CB_COVER(InvalidCodeword, emit && walk_q.invalid)
   `CB_COVER(StagesFull, walk_valid_q && check_valid_q && seg_valid_q && raw_valid_q)
 
 endmodule
