@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -29,6 +30,17 @@ def read_json(path, problems):
         return {}
 
 
+def read_slack(text, what, problems):
+    """Slack in ps. A minus sign fails even where the figure rounds to zero, and a slack that
+    is not a finite number below 1e29 means that no path was timed, which fails too."""
+    value = float(text)
+    if text.startswith("-"):
+        fail(problems, f"{what}: negative slack {text} ps")
+    if not math.isfinite(value) or abs(value) >= 1e29:
+        fail(problems, f"{what}: no timed path (slack {text})")
+    return value
+
+
 def read_signoff(path, problems):
     figures = {}
     if not path.is_file():
@@ -52,8 +64,10 @@ def read_signoff(path, problems):
             continue
         if kind == "corner":
             corner, setup, hold = match.groups()
-            figures[f"setup_{corner}"] = float(setup)
-            figures[f"hold_{corner}"] = float(hold)
+            if f"setup_{corner}" in figures:
+                fail(problems, f"corner {corner} given twice in {path.name}")
+            figures[f"setup_{corner}"] = read_slack(setup, f"setup at {corner}", problems)
+            figures[f"hold_{corner}"] = read_slack(hold, f"hold at {corner}", problems)
         elif kind == "nets":
             figures["nets_routed"] = int(match.group(1))
             figures["nets_unrouted"] = int(match.group(2))
@@ -67,7 +81,8 @@ def read_signoff(path, problems):
             name, cell, registers, setup, hold = match.groups()
             figures.setdefault("clock_gates", []).append(
                 {"name": name, "cell": cell, "registers": int(registers),
-                 "setup": float(setup), "hold": float(hold)})
+                 "setup": read_slack(setup, f"setup at clock gate {name}", problems),
+                 "hold": read_slack(hold, f"hold at clock gate {name}", problems)})
     return figures
 
 

@@ -8,7 +8,7 @@ set signoff [open $signoff_path w]
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
-  puts $signoff [format "corner %s setup %.2f hold %.2f" $corner $setup $hold]
+  puts $signoff [format "corner %s setup %.4f hold %.4f" $corner $setup $hold]
 }
 
 # Count signal nets that have pins to join but no wire
@@ -66,7 +66,7 @@ foreach gate $gates {
   lassign $gate name master
   set sinks [get_fanout -from [get_pins $name/GCLK] -endpoints_only]
   set enable [get_pins $name/ENA]
-  puts $signoff [format "clock gate %s cell %s registers %d enable setup %.2f hold %.2f" \
+  puts $signoff [format "clock gate %s cell %s registers %d enable setup %.4f hold %.4f" \
     $name $master [llength $sinks] \
     [get_property $enable slack_max] [get_property $enable slack_min]]
 }
