@@ -144,7 +144,8 @@ sweep-split: $(SWEEP)
 
 # UCI codewords: a parity-check code at N = 64, a CRC11 code at N = 512 and a two-segment
 # codeword with the filler bit, at N = 512 each. Each grid starts about 1 dB below the float
-# 1% point (-0.35, 0.97 and 0.52 dB on 2,000 frames a point).
+# 1% point (-0.36, 0.97 and 0.56 dB on 20,000 frames a point). core-agree runs the RTL on the
+# same three codes, so change both lists together.
 SWEEP_UCI_FRAMES ?= 20000
 SWEEP_UCI_POINTS := 16/72/-1.5:1.5:0.25 200/500/0:2.5:0.25 401/1151/-0.5:2:0.25
 

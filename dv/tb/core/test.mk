@@ -120,11 +120,17 @@ CORE_AGREE_POINTS := \
   2/12/4/-3.00 2/140/4/4.90 4/12/4/-6.21 4/140/4/0.79 8/12/4/-9.19 8/140/4/-2.32 \
   2/12/3/-2.24 2/140/3/5.29 4/12/3/-4.95 4/140/3/1.45 8/12/3/-8.07 8/140/3/-0.97
 
-# UCI codewords, A/E/index bits/Es-N0 in dB: a parity-check code at N = 64, a CRC11 code at
-# N = 512, and a codeword of two segments (A_s = 201 with the filler, E_r = 550, N = 512), each
-# segment counted on its own. Each Es/N0 is near the bit-exact model's 1% block-error point of
-# the code's segments.
-CORE_AGREE_UCI_POINTS := 12/64/4/-0.8 200/500/4/1.1 401/1101/4/0.7
+# UCI codewords, A/E/index bits/Es-N0 in dB, the three codes of sweep-uci: a parity-check code
+# at N = 64, a CRC11 code at N = 512, and a codeword of two segments (A_s = 201 with the filler,
+# E_r = 575, N = 512), each segment counted on its own. Each Es/N0 is the bit-exact model's 1%
+# codeword-error point for that code and index width, taken as the float decoder's 1% point
+# from sweep-uci plus the measured gap.
+CORE_AGREE_UCI_POINTS := \
+  16/72/4/-0.17 200/500/4/1.18 401/1151/4/0.73 16/72/3/0.10 200/500/3/1.43 401/1151/3/1.08
+
+# The short run takes one index width a code, which keeps its simulation at 200 segments
+CORE_AGREE_UCI_SMOKE_POINTS := \
+  $(filter 16/72/4/% 200/500/4/% 401/1151/3/%,$(CORE_AGREE_UCI_POINTS))
 
 agree_word = $(word $(2),$(subst /, ,$(1)))
 agree_name = al$(call agree_word,$(1),1)_a$(call agree_word,$(1),2)_ib$(call agree_word,$(1),3)
@@ -157,21 +163,23 @@ $(foreach point,$(CORE_AGREE_UCI_POINTS),\
   $(eval $(call core_agree_rule,full/$(call agree_uci_name,$(point)),$(CORE_AGREE_FRAMES),\
     --uci-accuracy $(point))))
 $(eval $(call core_agree_rule,smoke,$(CORE_AGREE_SMOKE_FRAMES),--accuracy $(CORE_AGREE_POINTS)))
-$(eval $(call core_agree_rule,smoke-uci,$(CORE_AGREE_SMOKE_FRAMES),--uci-accuracy $(CORE_AGREE_UCI_POINTS)))
+$(eval $(call core_agree_rule,smoke-uci,$(CORE_AGREE_SMOKE_FRAMES),\
+  --uci-accuracy $(CORE_AGREE_UCI_SMOKE_POINTS)))
 
 # Names of the counted kinds: one a DCI point, one a UCI segment (codewords of two segments
-# when A >= 1,013, or A >= 360 and E >= 1,088)
+# when A >= 1,013, or A >= 360 and E >= 1,088): UCI points
 agree_names = \
   for point in $(CORE_AGREE_POINTS); do \
     echo $$point | awk -F/ '{ printf "al%s_a%s_ib%s %s\n", $$1, $$2, $$3, $$4 }'; \
   done; \
-  for point in $(CORE_AGREE_UCI_POINTS); do \
+  for point in $(1); do \
     echo $$point | awk -F/ '{ name = sprintf("uci_a%s_e%s_ib%s", $$1, $$2, $$3); \
       if ($$1 >= 1013 || ($$1 >= 360 && $$2 >= 1088)) printf "%s_r0 %s\n%s_r1 %s\n", name, $$4, name, $$4; \
       else printf "%s %s\n", name, $$4 }'; \
   done
 
-# Run the case files, then list each point and fail on a mismatch: frames, case files
+# Run the case files, then list each point and fail on a mismatch: frames, case files, UCI
+# points
 core_agree_run = \
   status=0; $(MAKE) --no-print-directory -k -j $(CORE_AGREE_JOBS) $(addprefix core-agree-run-,$(2)) \
     || status=1; \
@@ -190,22 +198,23 @@ core_agree_run = \
     [ "$$frames" = $(1) ] && [ "$$mismatches" = 0 ] || { result=FAIL; status=1; }; \
     printf '%-24s %8s %7s %11s %13s %12s  %s\n' $$name $$es_n0 $$frames $$mismatches \
       $$model $$core $$result; \
-  done < <($(agree_names)); \
+  done < <($(call agree_names,$(3))); \
   [ $$status = 0 ] || { echo "agree: FAILED, logs in $(CORE_AGREE_BUILD)"; exit 1; }; \
   echo "agree: every result matches the model"
 
 .PHONY: core-agree core-agree-smoke
 
-# 2,000 frames at each of the 12 DCI accuracy points and each UCI segment, about 4 minutes on
-# 8 cores
+# 2,000 frames at each of the 12 DCI accuracy points and each UCI segment of the six UCI points
 core-agree:
 	@echo "test: cb_core against the model at the accuracy points, $(CORE_AGREE_FRAMES) frames each"
-	@$(call core_agree_run,$(CORE_AGREE_FRAMES),$(CORE_AGREE_FULL))
+	@$(call core_agree_run,$(CORE_AGREE_FRAMES),$(CORE_AGREE_FULL),\
+	  $(CORE_AGREE_UCI_POINTS))
 
 # 50 frames a point, under a minute
 core-agree-smoke:
 	@echo "test: cb_core against the model at the accuracy points, $(CORE_AGREE_SMOKE_FRAMES) frames each"
-	@$(call core_agree_run,$(CORE_AGREE_SMOKE_FRAMES),smoke smoke-uci)
+	@$(call core_agree_run,$(CORE_AGREE_SMOKE_FRAMES),smoke smoke-uci,\
+	  $(CORE_AGREE_UCI_SMOKE_POINTS))
 
 TESTS += core-test core-kill core-slice core-saved core-agree-smoke
 
