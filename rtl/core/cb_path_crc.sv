@@ -63,6 +63,7 @@ module cb_path_crc
   logic crc6_q;
   logic [UciCrcW-1:0][TermW-1:0] uci_select_d, uci_select_q;
   logic [Lanes-1:0][UciPcRegW-1:0] lane_parity_hot;
+  logic [MaxL-1:0][Lanes-1:0] uci_bit;
   logic [MaxL-1:0][UciCrcW-1:0] uci_crc;
   logic [MaxL-1:0][UciPcRegW-1:0] uci_toggle;
   logic [MaxL-1:0] uci_fail;
@@ -192,13 +193,22 @@ module cb_path_crc
     uci_select_q <= uci_select_d;
   end
 
+  // Gate the bits of the UCI terms with the UCI flag
+  // The gate keeps the parity trees of the UCI terms off the lane bits, which come late
+  // from the partial sums and feed the DCI fail flags in the same cycle.
+  always_comb begin
+    for (int unsigned p = 0; p < MaxL; p++) begin
+      uci_bit[p] = uci_q ? lane_bit_i[p] : '0;
+    end
+  end
+
   // Divide the UCI bits of one window into each path's CRC register
   // Each bit is one parity tree, because a chain of conditional steps did not fit the clock
   // behind the partial sums.
   always_comb begin
     for (int unsigned p = 0; p < MaxL; p++) begin
       for (int unsigned j = 0; j < UciCrcW; j++) begin
-        uci_crc[p][j] = ^({lane_bit_i[p], acc_q[p][UciCrcW-1:0]} & uci_select_q[j]);
+        uci_crc[p][j] = ^({uci_bit[p], acc_q[p][UciCrcW-1:0]} & uci_select_q[j]);
       end
     end
   end
@@ -216,7 +226,7 @@ module cb_path_crc
     for (int unsigned p = 0; p < MaxL; p++) begin
       uci_toggle[p] = '0;
       for (int unsigned q = 0; q < Lanes; q++) begin
-        if (lane_valid_i[q] && lane_bit_i[p][q]) begin
+        if (lane_valid_i[q] && uci_bit[p][q]) begin
           uci_toggle[p] = uci_toggle[p] ^ lane_parity_hot[q];
         end
       end

@@ -55,6 +55,10 @@ module cb_quant
   localparam int unsigned SumW = 20;
   localparam int unsigned BeatCountW = 7;
   localparam int unsigned ProductW = BoundaryW + UciEW;
+  localparam int unsigned LowBoundaryW = BoundaryW / 2;
+  localparam int unsigned HighBoundaryW = BoundaryW - LowBoundaryW;
+  localparam int unsigned LowProductW = LowBoundaryW + UciEW;
+  localparam int unsigned HighProductW = HighBoundaryW + UciEW;
   localparam int unsigned CompareW = ProductW;
   localparam int unsigned BoundaryIdxW = $clog2(NumBoundaries);
   localparam int unsigned ThresholdBase = 16;
@@ -111,7 +115,9 @@ module cb_quant
   logic      [ BoundaryIdxW-1:0]               mul_idx_q;
   logic                                        mul_valid_q;
   logic      [ BoundaryIdxW-1:0]               mul_dest_q;
-  logic      [    BoundaryW-1:0]               mul_boundary_q;
+  logic      [    BoundaryW-1:0]               mul_boundary;
+  logic      [  LowProductW-1:0]               mul_low_q;
+  logic      [ HighProductW-1:0]               mul_high_q;
   logic                                        products_ready_q;
 
   // Set choice
@@ -255,11 +261,19 @@ module cb_quant
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Multiply both halves of the boundary as it is picked, and add them when the product
+  // is stored. A full product in one cycle behind E_r did not meet the clock.
+  always_comb begin
+    mul_boundary = '0;
     for (int unsigned b = 0; b < NumBoundaries; b++) begin
-      if (mul_active_q && (mul_idx_q == BoundaryIdxW'(b))) begin
-        mul_boundary_q <= snap_i.boundary[b];
-      end
+      mul_boundary |= (mul_idx_q == BoundaryIdxW'(b)) ? snap_i.boundary[b] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_active_q) begin
+      mul_low_q  <= LowProductW'(mul_boundary[LowBoundaryW-1:0]) * LowProductW'(e_len_q);
+      mul_high_q <= HighProductW'(mul_boundary[BoundaryW-1:LowBoundaryW]) * HighProductW'(e_len_q);
     end
   end
 
@@ -269,7 +283,7 @@ module cb_quant
       if (!uci_q) begin
         product_q[b] <= ProductW'(snap_i.boundary[b]) * ProductW'(LlrsPerUnit);
       end else if (mul_valid_q && (mul_dest_q == BoundaryIdxW'(b))) begin
-        product_q[b] <= ProductW'(mul_boundary_q) * ProductW'(e_len_q);
+        product_q[b] <= ProductW'(mul_low_q) + (ProductW'(mul_high_q) << LowBoundaryW);
       end
     end
   end

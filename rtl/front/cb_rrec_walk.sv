@@ -41,6 +41,7 @@ module cb_rrec_walk
   localparam int unsigned MW = UciEW;
   localparam int unsigned TriangleW = UciEW + 1;
   localparam int unsigned RoomW = UciEW + 1;
+  localparam int unsigned AheadLanes = 2 * WalkLanes;
 
   // Smallest T with T(T+1)/2 >= E_r, from a compare with every triangle number
   function automatic logic [SideW-1:0] triangle_side(input logic [UciEW-1:0] e_len);
@@ -79,14 +80,21 @@ module cb_rrec_walk
   // lane checks compare registers. Lane p of the present column lies at m plus
   // row_offset_q[p], and lane p of the next column at j + 1 plus
   // fresh_offset_q[p].
-  logic        [    WalkLanes:0][  MW-1:0] fresh_offset;
-  logic        [    WalkLanes:0][  MW-1:0] fresh_offset_q;
+  logic        [   AheadLanes:0][  MW-1:0] fresh_offset;
+  logic        [   AheadLanes:0][  MW-1:0] fresh_offset_q;
   logic        [    WalkLanes:0][  MW-1:0] row_offset_q;
   logic        [    WalkLanes:0][  MW-1:0] next_offset;
   logic signed [      RoomW-1:0]           entry_room_q;
   logic signed [      RoomW-1:0]           column_room_q;
   logic signed [        SideW:0]           column_rows_q;
   logic signed [      RoomW-1:0]           next_room;
+  logic        [    WalkLanes:0][  MW-1:0] ahead_offset;
+  logic        [      SideW-1:0]           ahead_rows;
+  logic signed [      RoomW-1:0]           ahead_room;
+  logic signed [        SideW:0]           skip_rows;
+  logic signed [      RoomW-1:0]           skip_room;
+  logic signed [        SideW:0]           far_rows;
+  logic signed [      RoomW-1:0]           far_room;
 
   // LLR buffer
   logic        [   BufDepth-1:0][     7:0] buf_q;
@@ -95,10 +103,23 @@ module cb_rrec_walk
   logic        [         BufW:0]           fill_q;
   logic        [LlrsPerBeat-1:0][     7:0] push_rotated;
 
+  // Lane checks of the present position, and of each position that the next
+  // group can move to
+  logic        [    WalkLanes:0]           lane_ok_q;
+  logic        [    WalkLanes:0]           next_ok_q;
+  logic        [    WalkLanes:0]           lane_check;
+  logic        [   AheadLanes:0]           next_check;
+  logic        [    WalkLanes:0]           row_ahead;
+  logic        [    WalkLanes:0]           skip_lane_ahead;
+  logic        [    WalkLanes:0]           skip_next_ahead;
+  logic        [    WalkLanes:0]           skip_far_ahead;
+  logic        [    WalkLanes:0]           column_ahead;
+  logic        [    WalkLanes:0]           lane_ok_d;
+  logic        [    WalkLanes:0]           next_ok_d;
+
   // Lanes of the next group
   logic        [    WalkLanes:0][  MW-1:0] lane_m;
   logic        [    WalkLanes:0][  MW-1:0] next_m;
-  logic        [    WalkLanes:0]           next_ok;
   logic        [  WalkLanes-1:0][PosW-1:0] first_pos;
   logic        [  WalkLanes-1:0][PosW-1:0] next_pos;
   logic        [    WalkLanes:0]           take_end;
@@ -110,7 +131,6 @@ module cb_rrec_walk
   logic        [      SideW-1:0]           next_rows;
   logic        [  WalkLanes-1:0]           group_ok;
   logic                                    next_goes;
-  logic        [    WalkLanes:0]           lane_ok;
   logic        [  WalkLanes-1:0][PosW-1:0] lane_pos;
   logic        [  WalkLanes-1:0][     7:0] lane_llr;
   logic        [         BufW:0]           take;
@@ -160,10 +180,38 @@ module cb_rrec_walk
   always_comb begin
     for (int unsigned p = 0; p <= WalkLanes; p++) begin
       lane_m[p] = m_q + row_offset_q[p];
-      lane_ok[p] = (SideW'(p) < rows_q) && ($signed({1'b0, row_offset_q[p]}) < entry_room_q);
+      lane_check[p] = (SideW'(p) < rows_q) && ($signed({1'b0, row_offset_q[p]}) < entry_room_q);
       next_m[p] = MW'(col_q) + 1'b1 + fresh_offset_q[p];
-      next_ok[p] = ($signed((SideW + 1)'(p)) < column_rows_q) &&
-          ($signed({1'b0, fresh_offset_q[p]}) < column_room_q);
+    end
+    for (int unsigned q = 0; q <= AheadLanes; q++) begin
+      next_check[q] = ($signed((SideW + 1)'(q)) < column_rows_q) &&
+          ($signed({1'b0, fresh_offset_q[q]}) < column_room_q);
+    end
+  end
+
+  // Check the lanes of every position that a group can move the walk to. The
+  // walk decides each group from registered checks, because comparing the
+  // next position with E_r behind the selects of that position does not meet
+  // the clock. A column that goes on past the group moves eight rows, and lane
+  // p from row r of the next column is row r + p, so its check is one of
+  // next_check.
+  assign ahead_rows = rows_q - SideW'(WalkLanes);
+  assign ahead_room = entry_room_q - $signed({1'b0, row_offset_q[WalkLanes]});
+  assign skip_rows  = column_rows_q - (SideW + 1)'(1);
+  assign skip_room  = column_room_q - RoomW'(1);
+  assign far_rows   = column_rows_q - (SideW + 1)'(2);
+  assign far_room   = column_room_q - RoomW'(2);
+
+  always_comb begin
+    for (int unsigned p = 0; p <= WalkLanes; p++) begin
+      ahead_offset[p] = row_offset_q[p] - MW'(p * WalkLanes);
+      row_ahead[p] = (SideW'(p) < ahead_rows) && ($signed({1'b0, ahead_offset[p]}) < ahead_room);
+      skip_lane_ahead[p] = (SideW'(p) < SideW'(skip_rows)) &&
+          ($signed({1'b0, fresh_offset_q[p]}) < skip_room);
+      skip_next_ahead[p] = ($signed((SideW + 1)'(p)) < skip_rows) &&
+          ($signed({1'b0, fresh_offset_q[p]}) < skip_room);
+      skip_far_ahead[p] = ($signed((SideW + 1)'(p)) < far_rows) &&
+          ($signed({1'b0, fresh_offset_q[p]}) < far_room);
     end
   end
 
@@ -172,33 +220,35 @@ module cb_rrec_walk
   // lane count, so no adder sits behind the compares.
   always_comb begin
     for (int unsigned k = 0; k <= WalkLanes; k++) begin
-      first_edge[k] = ((k == 0) || lane_ok[k-1]) && !lane_ok[k];
+      first_edge[k] = ((k == 0) || lane_ok_q[k-1]) && !lane_ok_q[k];
     end
   end
 
   // Pick the valid lanes and the next walk position by the edge. The valid
   // lanes form a prefix, and its end, one-hot over 0 to 8, picks the counts.
   always_comb begin
-    next_goes   = 1'b0;
-    next_entry  = '0;
-    next_rows   = '0;
-    next_room   = '0;
+    next_goes = 1'b0;
+    next_entry = '0;
+    next_rows = '0;
+    next_room = '0;
     next_offset = '0;
+    column_ahead = '0;
     for (int unsigned k = 0; k <= WalkLanes; k++) begin
       if (first_edge[k]) begin
-        next_goes |= next_ok[WalkLanes-k];
+        next_goes |= next_ok_q[WalkLanes-k];
         next_entry |= next_m[WalkLanes-k];
         next_rows |= SideW'(column_rows_q) - SideW'(WalkLanes - k);
         next_room |= column_room_q - $signed({1'b0, fresh_offset_q[WalkLanes-k]});
         for (int unsigned p = 0; p <= WalkLanes; p++) begin
           next_offset[p] |= fresh_offset_q[p] - MW'(p * (WalkLanes - k));
+          column_ahead[p] |= next_check[WalkLanes-k+p];
         end
       end
     end
     for (int unsigned p = 0; p < WalkLanes; p++) begin
-      group_ok[p] = lane_ok[p];
+      group_ok[p] = lane_ok_q[p];
       for (int unsigned k = 0; k <= p; k++) begin
-        group_ok[p] |= first_edge[k] && next_ok[p-k];
+        group_ok[p] |= first_edge[k] && next_ok_q[p-k];
       end
     end
     take = '0;
@@ -228,9 +278,9 @@ module cb_rrec_walk
     end
   end
 
-  // Offsets of rows 0 to 8 in a column that starts at row 0
+  // Offsets of rows 0 to 16 in a column that starts at row 0
   always_comb begin
-    for (int unsigned p = 0; p <= WalkLanes; p++) begin
+    for (int unsigned p = 0; p <= AheadLanes; p++) begin
       fresh_offset[p] = MW'(p) * MW'(side_q) - MW'(p * (p - 1) / 2);
     end
   end
@@ -267,7 +317,7 @@ module cb_rrec_walk
     end else if (setup_q) begin
       rows_q         <= side_q;
       fresh_offset_q <= fresh_offset;
-      row_offset_q   <= fresh_offset;
+      row_offset_q   <= fresh_offset[WalkLanes:0];
       entry_room_q   <= $signed({1'b0, e_len_q});
       column_room_q  <= $signed({1'b0, e_len_q}) - RoomW'(1);
       column_rows_q  <= $signed({1'b0, side_q}) - (SideW + 1)'(1);
@@ -276,30 +326,57 @@ module cb_rrec_walk
       if (walk_last) begin
         active_q <= 1'b0;
       end
-      if (lane_ok[WalkLanes]) begin
+      if (lane_ok_q[WalkLanes]) begin
         m_q          <= lane_m[WalkLanes];
-        rows_q       <= rows_q - SideW'(WalkLanes);
-        entry_room_q <= entry_room_q - $signed({1'b0, row_offset_q[WalkLanes]});
-        for (int unsigned p = 0; p <= WalkLanes; p++) begin
-          row_offset_q[p] <= row_offset_q[p] - MW'(p * WalkLanes);
-        end
+        rows_q       <= ahead_rows;
+        entry_room_q <= ahead_room;
+        row_offset_q <= ahead_offset;
       end else if (next_goes) begin
         col_q         <= col_q + 1'b1;
         m_q           <= next_entry;
         rows_q        <= next_rows;
         row_offset_q  <= next_offset;
         entry_room_q  <= next_room;
-        column_room_q <= column_room_q - RoomW'(1);
-        column_rows_q <= column_rows_q - (SideW + 1)'(1);
+        column_room_q <= skip_room;
+        column_rows_q <= skip_rows;
       end else begin
         col_q         <= col_q + SideW'(2);
         m_q           <= MW'(col_q) + MW'(2);
-        rows_q        <= SideW'(column_rows_q) - SideW'(1);
-        row_offset_q  <= fresh_offset_q;
-        entry_room_q  <= column_room_q - RoomW'(1);
-        column_room_q <= column_room_q - RoomW'(2);
-        column_rows_q <= column_rows_q - (SideW + 1)'(2);
+        rows_q        <= SideW'(skip_rows);
+        row_offset_q  <= fresh_offset_q[WalkLanes:0];
+        entry_room_q  <= skip_room;
+        column_room_q <= far_room;
+        column_rows_q <= far_rows;
       end
+    end
+  end
+
+  // Take the checks of the position after a group, or check the held position
+  // again. No group comes in the cycle after the setup, which gives the checks
+  // of the new segment a cycle to settle.
+  always_comb begin
+    if (!fire) begin
+      lane_ok_d = lane_check;
+      next_ok_d = next_check[WalkLanes:0];
+    end else if (lane_ok_q[WalkLanes]) begin
+      lane_ok_d = row_ahead;
+      next_ok_d = next_ok_q;
+    end else if (next_goes) begin
+      lane_ok_d = column_ahead;
+      next_ok_d = skip_next_ahead;
+    end else begin
+      lane_ok_d = skip_lane_ahead;
+      next_ok_d = skip_far_ahead;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_ok_q <= '0;
+      next_ok_q <= '0;
+    end else begin
+      lane_ok_q <= lane_ok_d;
+      next_ok_q <= next_ok_d;
     end
   end
 
@@ -321,7 +398,7 @@ module cb_rrec_walk
       next_pos[p]  = code_position(PosW'(next_m[p]), rm_mode_q, pos_mask_q, pos_base_q);
     end
     for (int unsigned p = 0; p < WalkLanes; p++) begin
-      lane_pos[p] = lane_ok[p] ? first_pos[p] : '0;
+      lane_pos[p] = lane_ok_q[p] ? first_pos[p] : '0;
       for (int unsigned k = 0; k <= p; k++) begin
         if (first_edge[k]) begin
           lane_pos[p] |= next_pos[p-k];
@@ -465,10 +542,13 @@ module cb_rrec_walk
   `CB_ASSERT(
       ModeMatchesLength,
       start_i && uci_i |-> ((rm_mode_i == RM_REPETITION) == (32'(e_len_i) >= (32'd1 << n_log2_i))))
-  `CB_ASSERT(LanesFormPrefix, active_q && !setup_q |-> lanes_are_prefix(lane_ok
-                              ) && lanes_are_prefix(next_ok))
+  `CB_ASSERT(LanesFormPrefix, active_q && !setup_q |-> lanes_are_prefix(lane_check
+                              ) && lanes_are_prefix(next_check[WalkLanes:0]))
   `CB_ASSERT(NoGroupInSetup, setup_q |-> !fire && !push_valid_i)
-  `CB_ASSERT(ColumnNeverEmpty, fire |-> lane_ok[0])
+  `CB_ASSERT(NoGroupAfterSetup, setup_q |=> !fire)
+  `CB_ASSERT(ChecksAhead,
+             fire |-> (lane_ok_q == lane_check) && (next_ok_q == next_check[WalkLanes:0]))
+  `CB_ASSERT(ColumnNeverEmpty, fire |-> lane_ok_q[0])
   `CB_ASSERT(GroupHeld, fire |-> (UciEW'(take) <= left_q) && (take <= fill_q))
   `CB_ASSERT(GroupLanesPrefix, fire |-> lanes_are_prefix({1'b0, group_ok}))
   `CB_ASSERT(WalkInTriangle, active_q |-> (col_q < side_q))
