@@ -1292,6 +1292,16 @@ module cb_sched_tb #(
     end
   end
 
+  // Put unperformed writes on the staging lines. The register block drives the address
+  // and data of every write, refused ones included, and raises the write enable only
+  // for those it performs, so nothing may be taken from the lines without it.
+  always @(negedge clk) begin
+    if (!stage_we) begin
+      stage_word = ($urandom_range(1) == 0) ? 10'($urandom_range(15)) : 10'($urandom);
+      stage_wdata = $urandom;
+    end
+  end
+
   // Stop a hung test on the cycle count
   always @(posedge clk) begin
     if (cycle == WatchdogCycles) begin
