@@ -863,14 +863,15 @@ def command_prove(args):
         return 1
     row = rows[args.id]
     module = Path(row["file"]).stem
+    # Rows with a control in controls.tsv are proved in their module's miter
     template = MITER_DIR / f"{module}.sby"
-    if template.exists():
+    if template.exists() and args.id in read_controls():
         if shutil.which("sby") is None:
             print("mutants: sby not found on PATH")
             return 1
         return prove_with_miter(row, module, template, args)
     if args.control:
-        print(f"mutants: {module} has no miter, so {row['id']} has no control")
+        print(f"mutants: {row['id']} has no miter control in {CONTROLS.relative_to(REPO)}")
         return 1
 
     # Other modules are compared whole by eqy
