@@ -23,7 +23,7 @@ mutants-all:
 
 # Miters of the surviving mutants against the original, outside CI. Each control is a
 # planted change of the same register that its miter must report as a difference.
-MUTANT_PROOFS := m37 m41 m68
+MUTANT_PROOFS := m37 m41 m64 m68
 
 .PHONY: mutants-prove $(addprefix mutants-prove-,$(MUTANT_PROOFS)) \
   $(addprefix mutants-control-,$(MUTANT_PROOFS))
