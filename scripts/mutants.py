@@ -672,34 +672,71 @@ def command_run(args):
     skipped = [row for row in rows if row not in selected]
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # Run each test once on an unchanged copy, which also builds its inputs
+    # Run each test once on an unchanged copy, which also builds its inputs, and the rows of
+    # each test once its baseline is done. The baselines run one at a time, because two
+    # tests can share an input that the first of them writes, and the tests with the most
+    # rows go first. The free workers take the rows whose test ran longest first, so that
+    # the long rows do not end the run.
     baseline = {}
     base_root = WORK / "base"
     export_rtl(base_root, None)
-    for target in sorted({row["test"] for row in selected}):
-        print(f"mutants: baseline {target}", flush=True)
+    targets = sorted({row["test"] for row in selected},
+                     key=lambda target: (-sum(row["test"] == target for row in selected), target))
+    waiting = list(selected)
+    results = {}
+
+    def run_baseline(target):
         code, seconds = run_make(target, base_root / "rtl", WORK / f"base_{target}.log",
                                  args.baseline_timeout)
-        baseline[target] = (code == 0, seconds)
-        state = "passed" if code == 0 else "FAILED"
-        print(f"mutants: baseline {target} {state} in {seconds:.1f} s", flush=True)
-
-    # Run the mutants, a few at a time
-    results = {}
+        return code == 0, seconds
 
     def one(row):
         passed, seconds = baseline[row["test"]]
         if not passed:
-            return row, ("baseline-failed", 0.0, None)
+            return "baseline-failed", 0.0, None
         timeout = max(args.min_timeout, args.timeout_factor * seconds)
-        return row, run_row(row, timeout)
+        return run_row(row, timeout)
+
+    # Pick the ready row of the longest test, one whose test is not running if there is one,
+    # because two runs of one test rewrite the same files in the shared build folder
+    def next_row(running_tests):
+        ready = [row for row in waiting if row["test"] in baseline]
+        if not ready:
+            return None
+        ready.sort(key=lambda row: (row["test"] in running_tests, -baseline[row["test"]][1]))
+        waiting.remove(ready[0])
+        return ready[0]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (status, seconds, line) in pool.map(one, selected):
-            results[row["id"]] = status
-            place = f"{row['file']}:{line or row['line']}"
-            print(f"mutants: {row['id']} {place} {row['test']} {status} ({seconds:.1f} s)",
-                  flush=True)
+        running = {}
+        while targets or waiting or running:
+            baseline_running = any(kind == "baseline" for kind, _ in running.values())
+            while len(running) < args.jobs:
+                if targets and not baseline_running:
+                    target = targets.pop(0)
+                    print(f"mutants: baseline {target}", flush=True)
+                    running[pool.submit(run_baseline, target)] = ("baseline", target)
+                    baseline_running = True
+                    continue
+                row = next_row({item["test"] for kind, item in running.values() if kind == "row"})
+                if row is None:
+                    break
+                running[pool.submit(one, row)] = ("row", row)
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = running.pop(future)
+                if kind == "baseline":
+                    passed, seconds = future.result()
+                    baseline[item] = (passed, seconds)
+                    state = "passed" if passed else "FAILED"
+                    print(f"mutants: baseline {item} {state} in {seconds:.1f} s", flush=True)
+                    continue
+                status, seconds, line = future.result()
+                results[item["id"]] = status
+                place = f"{item['file']}:{line or item['line']}"
+                print(f"mutants: {item['id']} {place} {item['test']} {status} ({seconds:.1f} s)",
+                      flush=True)
 
     # Store the results and print the table
     with open(RESULTS, "w") as stream:
