@@ -1,7 +1,9 @@
 # One-line RTL mutants against each unit's own test
 
 MUTANT_SCRIPT := scripts/mutants.py
-MUTANT_JOBS ?= 2
+# Run three rows at a time. The mutant run is the longest single job of make ci and holds
+# only one of its slots.
+MUTANT_JOBS ?= 3
 
 # Units whose own tests pass; cb_csr and cb_tbl are tested by the top-level test
 MUTANT_UNITS := cb_out cb_llr_in cb_sched cb_rrec cb_quant cb_plan cb_pe cb_path cb_dec cb_core \
