@@ -62,39 +62,11 @@ include $(TEST_MK)
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix elab-,$(BUILDS)) $(TESTS)
 
-# Under -j, make walks the prerequisites of ci in order and starts each target that is ready,
-# waiting there for a free slot. A target that becomes ready behind the walk starts only on
-# the next walk, once every ready target after it has a slot. The long jobs are therefore
-# named first, longest first, and the short checks run in chains in which each waits for
-# the one before it, so that a walk stops at no more than one check of a chain. The chains
-# start when the large coverage build is done, so that the long jobs have the slots until
-# then. The short checks were dealt out to the chains by their measured processor time, and
-# a check that no chain names runs as soon as it is ready.
-CI_LONG := mutants formal-rob-prove top-cov-large top-cov-ucilarge core-slice-icg top-cov-b top-cov-a \
-  top-cov-uci formal-tbl-prove core-cov lint-verilator-large formal-out-cover formal-out-prove-ring32k \
-  formal-sort-paths4
-CI_CHAIN_1 := core-kill core-test test-cb-plan model-test core-saved test-cb-path-uci \
-  test-cb-sched-large test-cb-out elab-small format test-fv-rob-large test-fv-rob test-fv-out-small \
-  test-fv-sort-2 test-cb-path-sort test-cb-csr-small
-CI_CHAIN_2 := core-slice lint-verilator-small model-agree sweep-smoke test-cb-dec float-check \
-  test-cb-sched-small test-fv-tbl test-cb-pe test-cb-regs lint-slang-small rom test-cb-llr-in-large \
-  test-fv-out test-cb-ram
-CI_CHAIN_3 := tables-check core-agree-smoke test-cb-front core-checkpoint core-noise-smoke gen-check \
-  test-cb-out-small elab-large test-cb-llr-in-evict lint-slang-large test-fv-sort-8 test-fv-sort-4 \
-  test-cb-llr-in-small test-fv-out-large test-cb-csr-large
-CI_CHAIN_PROOFS := formal-out-prove formal-out-prove-ring4 formal-tbl-cover formal-out-prove-ring1 \
-  formal-rob-cover formal-sort-paths2 formal-sort-cover
-
-ci: $(CI_LONG) coverage formal rom format lint elab test
-
-# Chain a list of targets after the large coverage build, in make ci alone
-ci_chain = $(eval $(firstword $(1)): | $(TOP_COVERAGE_DIR)/large/Vcb_top_tb)$(foreach link,\
-  $(join $(addsuffix :|,$(wordlist 2,$(words $(1)),$(1))),$(wordlist 2,$(words $(1)),x $(1))),\
-  $(eval $(subst :|,: | ,$(link))))
-
-ifneq ($(filter ci,$(or $(MAKECMDGOALS),$(.DEFAULT_GOAL))),)
-$(foreach chain,CI_CHAIN_1 CI_CHAIN_2 CI_CHAIN_3 CI_CHAIN_PROOFS,$(call ci_chain,$($(chain))))
-endif
+# Under -j, make starts jobs in the order in which it meets them, so the longest chains are
+# named first: the large and then the small coverage build with the shares of their sets,
+# the mutants, the longest proofs and the clock-gate cell run of the core slice
+ci: top-cov-large top-cov-ucilarge top-cov-a top-cov-b top-cov-uci mutants formal-tbl-prove formal-rob-prove core-slice-icg \
+  coverage formal rom format lint elab test
 
 # Fail at once on a missing tool
 tools-check:
