@@ -37,13 +37,16 @@ $(NETLIST_GATE_LIST): netlist-gate-list
 	@mv $@.tmp $@
 
 # Top-level tests on the synthesized netlist of one build. The large build leaves out dci,
-# because its netlist is four times the size of the small one. The reset test releases
-# reset in a record burst, a table read and a fill, so the control outputs are checked
-# after each of those.
+# because its netlist is four times the size of the small one. The reset tests release
+# reset in a record burst, a table read, a fill, a UCI record burst and a segment decode,
+# so the control outputs are checked after each of those. uci_alone runs every codeword
+# shape, two-segment ones and records of up to four slots among them, on the single core of
+# the small build. The large build takes uci_segments instead, which must find two cores
+# decoding segments at once.
 NETLIST_SIM_BUILDS ?= small large
 NETLIST_SIM_BUILD ?= small
-NETLIST_SIM_TESTS_small ?= smoke,dci,reset,regs
-NETLIST_SIM_TESTS_large ?= smoke,reset,regs
+NETLIST_SIM_TESTS_small ?= smoke,dci,reset,regs,uci_alone,uci_reset
+NETLIST_SIM_TESTS_large ?= smoke,reset,regs,uci_segments,uci_reset
 NETLIST_SIM_TESTS ?= $(NETLIST_SIM_TESTS_$(NETLIST_SIM_BUILD))
 NETLIST_SYN_THREADS ?= 2
 netlist_comma := ,
