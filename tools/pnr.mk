@@ -7,6 +7,15 @@ PNR_BUILD ?= default
 PNR_CORES ?= 2
 EQ_WALL_S ?= 1800
 
+# Largest flat design that eqcheck takes, 2^27 unless a unit needs more (2^30 at most).
+# The reference of cb_path with the UCI logic is 187,266,729 by its count, so it gets 2^28.
+EQ_MAX_SIZE_cb_path = 268435456
+EQ_MAX_SIZE ?= $(or $(EQ_MAX_SIZE_$(PNR_UNIT)),134217728)
+
+# Memory cap of eqcheck in GB, none unless given. On a shared machine the check of
+# cb_path at 2^28 grew past 15 GB, so give a cap there to end it without an answer.
+EQ_RSS_GB ?=
+
 PNR_ROOT = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/config.mk)
 pnr_dir = $(PNR_ROOT)/$(PNR_UNIT)
@@ -106,6 +115,8 @@ pnr-equivalence:
 	  echo "clock: ['$(CLOCK_PORT)']"; \
 	  echo "hints: ['stages']"; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "max_size: $(EQ_MAX_SIZE)"; \
+	  if [ -n "$(EQ_RSS_GB)" ]; then echo "budget_rss_gb: $(EQ_RSS_GB)"; fi; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eq.log'"; \
