@@ -79,7 +79,7 @@ pnr-layout:
 	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc \
 	  > $(pnr_dir)/flow.log 2>&1 \
 	  || { tail -30 $(pnr_dir)/flow.log >&2; echo "pnr: $(PNR_UNIT) layout flow failed" >&2; \
-	       $(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname) || true; exit 1; }
+	       $(PYTHON) $(CURDIR)/syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname) || true; exit 1; }
 	@echo "pnr: $(PNR_UNIT) checking the final reports"
 	@$(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname)
 
