@@ -152,10 +152,15 @@ top-long: top-images
 # because inlining every register access into the test runner made one coroutine of
 # several hundred thousand lines that the compiler could not finish. The tasks then touch
 # module variables, which Verilator reports as IMPURE.
+#
+# Each C++ file of a build loads the precompiled header of the whole model (128 MB in the
+# large build), which costs close to a second of compile time a file. The files are
+# therefore split at 100,000 statements rather than 20,000, which gives the large build 112
+# files instead of 405 with the same functions in them.
 TOP_VERILATOR_JOBS ?= 2
 TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -fno-inline-funcs --x-assign fast \
-  --output-split 20000 --output-split-cfuncs 2000
+  --output-split 100000 --output-split-cfuncs 2000
 TOP_VERILATOR_CFLAGS := -std=c++17
 
 # Compile the code that runs once at time zero (Verilator's slow files) without optimization,
@@ -203,7 +208,8 @@ TOP_COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/include/*.svh rtl/*.f) \
 
 # Write each build's flags when they change, while the makefiles are read. A rule of its
 # own would be a job that make -j runs ahead of the build and then passes over.
-top_coverage_flags = $(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$(1)) $(TOP_VERILATOR_OPT)
+top_coverage_flags = $(TOP_VERILATOR_FLAGS) $(TOP_COVERAGE_FLAGS) $(TOP_RANDOM_FLAGS) $(PARAMS_$(1)) \
+  $(TOP_VERILATOR_OPT)
 $(foreach build,small large,$(shell mkdir -p $(TOP_COVERAGE_DIR)/$(build) && \
   echo '$(call top_coverage_flags,$(build))' | cmp -s - $(TOP_COVERAGE_DIR)/$(build)/flags \
   || echo '$(call top_coverage_flags,$(build))' > $(TOP_COVERAGE_DIR)/$(build)/flags))
