@@ -18,6 +18,10 @@ sim_random_init = --two-state=random:$(1) $(addprefix --two-state-module ,$(2))
 sim_run = $(SIM) sim $(SIM_FLAGS) $(if $(strip $(5)),$(call sim_random_init,$(3),$(5))) \
   -F $(1) $(4) --top $(2) --seed $(3)
 
+# Load a DPI shared library built beforehand, instead of C++ files that the simulator would
+# compile on every run: library path
+sim_dpi_lib = -sv_lib $(basename $(abspath $(1)))
+
 # Gate-level simulation
 include tools/netlist.mk
 
