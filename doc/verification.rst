@@ -682,7 +682,7 @@ Three of the new rows first failed in ways that were not a kill. The LLR ingest 
 Make targets
 ------------
 
-``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. The pair sequence of ``core-test`` runs twice, in the simulator and under Verilator for ``core-cov``. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
+``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. The pair sequence of ``core-test`` runs twice, in the simulator and under Verilator for ``core-cov``. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The DPI code of each unit and core testbench (its own C++ file with the bit-exact model) is built once into a shared library in ``build/dpi``, which every run of that testbench loads, instead of being compiled again by the simulator on every run. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
 On a clean clone of commit 1372754 with an empty home folder and nothing else running on the 8-core machine, ``.ci/run`` passed in 23 minutes 22 seconds on four jobs (1,397 s for ``make ci``, 120 minutes of processor time), with the top-level sets from random contents and the shares described above. The time pinned to two cores has not been measured on this layout; with 120 minutes of processor time it cannot come under an hour. Earlier, before the shares, ``.ci/run`` took 50 minutes 47 seconds on four jobs (commit b3a5ba2) and 70 minutes 30 seconds pinned to two cores (commit 5325046), the two runs side by side, with ``top-cov-large`` as the long pole.
 

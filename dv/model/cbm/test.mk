@@ -10,6 +10,19 @@ $(CBM_LIB): $(CBM_SOURCES) $(CBM_HEADERS)
 	@mkdir -p $(dir $@)
 	g++ $(CBM_CXXFLAGS) -shared -o $@ $(CBM_SOURCES)
 
+# Build the DPI code of a testbench with the model once into a shared library, which every
+# run of that testbench loads, because the simulator would otherwise compile the same C++ on
+# every run: library, testbench C++ files. The optimization level is the one that the
+# simulator took for the C++ files.
+CBM_DPI_CXXFLAGS := -O1 -std=c++17 -fPIC -shared -I$(CBM_DIR)
+DPI_BUILD := $(BUILD_DIR)/dpi
+
+define cbm_dpi_lib
+$(1): $(2) $(CBM_SOURCES) $(CBM_HEADERS)
+	@mkdir -p $$(dir $$@)
+	g++ $(CBM_DPI_CXXFLAGS) -o $$@ $(2) $(CBM_SOURCES)
+endef
+
 .PHONY: model-lib model-rom model-test
 model-lib: $(CBM_LIB)
 

@@ -4,6 +4,8 @@ CORE_TB := dv/tb/core
 CORE_BUILD := $(BUILD_DIR)/model/core
 CORE_DPI := $(CORE_TB)/cb_core_dpi.cpp $(CBM_SOURCES)
 CORE_DPI_FLAGS := -I$(CBM_DIR)
+CORE_DPI_LIB := $(DPI_BUILD)/libcb_core_dpi.so
+CORE_SIM_DPI = $(call sim_dpi_lib,$(CORE_DPI_LIB))
 CORE_PAIRS ?= 300
 CORE_UCI_PAIRS ?= 100
 CORE_LONG_PAIRS ?= 3000
@@ -20,8 +22,10 @@ $(CORE_BUILD)/cases_%.txt: $(CORE_TB)/gen_core_cases.py $(CORE_TB)/uci_cases.py 
 	$(PYTHON) $< --seed $(word 1,$(subst _, ,$*)) --pairs $(word 2,$(subst _, ,$*)) \
 	  --uci-pairs $(word 3,$(subst _, ,$*)) --output $@
 
+$(eval $(call cbm_dpi_lib,$(CORE_DPI_LIB),$(CORE_TB)/cb_core_dpi.cpp))
+
 # Run the testbench in the simulator: seed, pair count, extra plusargs
-core_sim = $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(1),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+core_sim = $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(1),$(CORE_SIM_DPI) \
   +cases=$(call core_cases,$(1),$(2)) +budget=$(CORE_BUDGET) $(3),$(CORE_RANDOM))
 
 .PHONY: core-test core-saved core-long core-verilator core-kill core-slice core-slice-icg
@@ -42,23 +46,23 @@ core-dry: $(CORE_DRY) $(CORE_DRY_CASES)
 	$(CORE_DRY) $(CORE_DRY_CASES)
 
 # A few hundred pairs, under two minutes
-core-test: $(call core_cases,$(SEED),$(CORE_PAIRS))
+core-test: $(call core_cases,$(SEED),$(CORE_PAIRS)) $(CORE_DPI_LIB)
 	@echo "test: cb_core against the model, seed $(SEED), $(CORE_PAIRS) pairs"
 	$(call core_sim,$(SEED),$(CORE_PAIRS),)
 
 # The same pairs with a third of them killed at random points
 CORE_KILL_PERCENT ?= 35
 
-core-kill: $(call core_cases,$(SEED),$(CORE_PAIRS))
+core-kill: $(call core_cases,$(SEED),$(CORE_PAIRS)) $(CORE_DPI_LIB)
 	@echo "test: cb_core with kills, seed $(SEED), $(CORE_PAIRS) pairs, $(CORE_KILL_PERCENT)% killed"
 	$(call core_sim,$(SEED),$(CORE_PAIRS),+kill_percent=$(CORE_KILL_PERCENT))
 
 # The core slice with its online bit driven in phases, some kills and a few resets
 CORE_SLICE_RESETS ?= 4
 
-core-slice: $(call core_cases,$(SEED),$(CORE_PAIRS))
+core-slice: $(call core_cases,$(SEED),$(CORE_PAIRS)) $(CORE_DPI_LIB)
 	@echo "test: cb_core_slice drain and wake, seed $(SEED), $(CORE_PAIRS) pairs"
-	$(call sim_run,$(CORE_TB)/cb_core_slice_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	$(call sim_run,$(CORE_TB)/cb_core_slice_tb.f,cb_core_tb,$(SEED),$(CORE_SIM_DPI) \
 	  +cases=$(call core_cases,$(SEED),$(CORE_PAIRS)) +budget=$(CORE_BUDGET) \
 	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS),$(CORE_SLICE_RANDOM))
 
@@ -66,11 +70,11 @@ core-slice: $(call core_cases,$(SEED),$(CORE_PAIRS))
 # pairs alone to keep its time
 CORE_ICG_CASES = $(CORE_BUILD)/cases_$(SEED)_$(CORE_PAIRS)_-1.txt
 
-core-slice-icg: $(CORE_ICG_CASES) $(NETLIST_GATE_LIST)
+core-slice-icg: $(CORE_ICG_CASES) $(NETLIST_GATE_LIST) $(CORE_DPI_LIB)
 	@echo "test: cb_core_slice with the ASAP7 clock-gate cell model, seed $(SEED), $(CORE_PAIRS) pairs"
 	@$(call netlist_need,$(ASAP7_SEQ_MODELS))
 	$(call netlist_sim_run,$(NETLIST_GATE_LIST),cb_core_tb,$(SEED),+incdir+$(CORE_TB) \
-	  $(CORE_TB)/cb_core_slice_tb.sv $(CORE_DPI) $(CORE_DPI_FLAGS) \
+	  $(CORE_TB)/cb_core_slice_tb.sv $(CORE_SIM_DPI) \
 	  +cases=$(CORE_ICG_CASES) +budget=$(CORE_BUDGET) \
 	  +kill_percent=10 +resets=$(CORE_SLICE_RESETS),$(ASAP7_SEQ_MODELS),$(CORE_SLICE_RANDOM))
 
@@ -79,15 +83,15 @@ TESTS += core-slice-icg
 # Pair sequences kept from earlier failures
 CORE_SAVED := $(wildcard dv/tests/cases/core_*.txt)
 
-core-saved:
+core-saved: $(CORE_DPI_LIB)
 	@set -e; for cases in $(CORE_SAVED); do \
 	  echo "test: cb_core on $$cases"; \
-	  $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	  $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_SIM_DPI) \
 	    +cases=$$cases +budget=$(CORE_BUDGET),$(CORE_RANDOM)); \
 	done
 
 # Thousands of pairs on fixed seeds, with every read latency
-core-long: $(foreach seed,$(CORE_LONG_SEEDS),$(call core_cases,$(seed),$(CORE_LONG_PAIRS)))
+core-long: $(foreach seed,$(CORE_LONG_SEEDS),$(call core_cases,$(seed),$(CORE_LONG_PAIRS))) $(CORE_DPI_LIB)
 	@set -e; latency=1; for seed in $(CORE_LONG_SEEDS); do \
 	  echo "test: cb_core long run, seed $$seed, read latency $$latency"; \
 	  $(call core_sim,$${seed},$(CORE_LONG_PAIRS),+gather_latency=$$latency +table_latency=$$latency \
@@ -140,14 +144,14 @@ agree_uci_name = uci_a$(call agree_word,$(1),1)_e$(call agree_word,$(1),2)_ib$(c
 # generator option with its points
 define core_agree_rule
 .PHONY: core-agree-run-$(1)
-core-agree-run-$(1):
+core-agree-run-$(1): $(CORE_DPI_LIB)
 	@mkdir -p $(dir $(CORE_AGREE_BUILD)/$(1))
 	@rm -f $(CORE_AGREE_BUILD)/$(1).log
 	@$(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(CORE_AGREE_SEED) --pairs $(2) \
 	  --output $(CORE_AGREE_BUILD)/$(1).txt $(3)
 	@echo "agree: simulating $(1)"
-	@status=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_AGREE_SEED),$(CORE_DPI) \
-	  $(CORE_DPI_FLAGS) +cases=$(CORE_AGREE_BUILD)/$(1).txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
+	@status=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_AGREE_SEED),$(CORE_SIM_DPI) \
+	  +cases=$(CORE_AGREE_BUILD)/$(1).txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
 	  > $(CORE_AGREE_BUILD)/$(1).log 2>&1 || status=$$$$?; \
 	  echo "simulator exit status $$$$status" >> $(CORE_AGREE_BUILD)/$(1).log; \
 	  echo "agree: $(1) finished with exit status $$$$status"
@@ -205,13 +209,13 @@ core_agree_run = \
 .PHONY: core-agree core-agree-smoke
 
 # 2,000 frames at each of the 12 DCI accuracy points and each UCI segment of the six UCI points
-core-agree:
+core-agree: $(CORE_DPI_LIB)
 	@echo "test: cb_core against the model at the accuracy points, $(CORE_AGREE_FRAMES) frames each"
 	@$(call core_agree_run,$(CORE_AGREE_FRAMES),$(CORE_AGREE_FULL),\
 	  $(CORE_AGREE_UCI_POINTS))
 
 # 50 frames a point, under a minute
-core-agree-smoke:
+core-agree-smoke: $(CORE_DPI_LIB)
 	@echo "test: cb_core against the model at the accuracy points, $(CORE_AGREE_SMOKE_FRAMES) frames each"
 	@$(call core_agree_run,$(CORE_AGREE_SMOKE_FRAMES),smoke smoke-uci,\
 	  $(CORE_AGREE_UCI_SMOKE_POINTS))
@@ -224,12 +228,12 @@ CORE_CHECKPOINT_PAIRS ?= 200
 
 .PHONY: core-checkpoint
 
-core-checkpoint:
+core-checkpoint: $(CORE_DPI_LIB)
 	@echo "test: cb_core on noise-only class-2 candidates, seed $(SEED), $(CORE_CHECKPOINT_PAIRS) a family"
 	@mkdir -p $(CORE_BUILD)/checkpoint
 	$(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(SEED) --pairs $(CORE_CHECKPOINT_PAIRS) \
 	  --checkpoint --output $(CORE_BUILD)/checkpoint/cases_$(SEED).txt
-	$(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	$(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_SIM_DPI) \
 	  +cases=$(CORE_BUILD)/checkpoint/cases_$(SEED).txt +budget=$(CORE_BUDGET),$(CORE_RANDOM))
 
 TESTS += core-checkpoint
@@ -241,14 +245,14 @@ CORE_STOP_TIME_BUILD := $(CORE_BUILD)/stop_time
 
 .PHONY: core-stop-time
 
-core-stop-time:
+core-stop-time: $(CORE_DPI_LIB)
 	@echo "test: cb_core job time with and without stopped pairs, $(CORE_STOP_TIME_PAIRS) decodes"
 	@mkdir -p $(CORE_STOP_TIME_BUILD)
 	@set -e; for job in decoded alternating; do \
 	  $(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(SEED) --pairs $(CORE_STOP_TIME_PAIRS) \
 	    --stop-time $$job --output $(CORE_STOP_TIME_BUILD)/$$job.txt; \
 	  echo "stop-time: simulating the $$job job"; \
-	  $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	  $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_SIM_DPI) \
 	    +cases=$(CORE_STOP_TIME_BUILD)/$$job.txt +budget=$(CORE_BUDGET) +grant_percent=100 \
 	    +ready_percent=100 +stall_percent=0) > $(CORE_STOP_TIME_BUILD)/$$job.log 2>&1 \
 	    || { echo "stop-time: the $$job job failed, log in $(CORE_STOP_TIME_BUILD)/$$job.log"; \
@@ -273,13 +277,13 @@ CORE_MEASURE_BUILD := $(CORE_BUILD)/measure
 
 .PHONY: core-uci-measure
 
-core-uci-measure:
+core-uci-measure: $(CORE_DPI_LIB)
 	@echo "test: cb_core decoder cycles and front-end rate, $(CORE_MEASURE_PAIRS) decodes a code"
 	@mkdir -p $(CORE_MEASURE_BUILD)
 	@$(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(SEED) --pairs $(CORE_MEASURE_PAIRS) --measure \
 	  --output $(CORE_MEASURE_BUILD)/cases.txt
 	@echo "measure: simulating"
-	@$(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_DPI) $(CORE_DPI_FLAGS) \
+	@$(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(SEED),$(CORE_SIM_DPI) \
 	  +cases=$(CORE_MEASURE_BUILD)/cases.txt +budget=$(CORE_BUDGET) +grant_percent=100 \
 	  +ready_percent=100 +stall_percent=0,$(CORE_RANDOM)) > $(CORE_MEASURE_BUILD)/sim.log 2>&1 \
 	  || { echo "measure: the simulation failed, log in $(CORE_MEASURE_BUILD)/sim.log"; \
@@ -327,8 +331,8 @@ core_noise_run = \
     echo "noise: simulating $$name"; \
     { $(PYTHON) $(CORE_TB)/gen_core_cases.py --seed $(CORE_NOISE_SEED) --pairs $(1) \
         --output $(CORE_NOISE_BUILD)/$$name.txt --noise $$point > $$log.gen 2>&1 \
-      && { run=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_NOISE_SEED),$(CORE_DPI) \
-             $(CORE_DPI_FLAGS) +cases=$(CORE_NOISE_BUILD)/$$name.txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
+      && { run=0; $(call sim_run,$(CORE_TB)/cb_core_tb.f,cb_core_tb,$(CORE_NOISE_SEED),$(CORE_SIM_DPI) \
+             +cases=$(CORE_NOISE_BUILD)/$$name.txt +budget=$(CORE_BUDGET),$(CORE_RANDOM)) \
              > $$log 2>&1 || run=$$?; echo "simulator exit status $$run" >> $$log; }; } & \
   done; \
   wait; \
@@ -362,12 +366,12 @@ core_noise_run = \
 .PHONY: core-noise core-noise-smoke
 
 # 300 candidates a code, about two minutes a code
-core-noise:
+core-noise: $(CORE_DPI_LIB)
 	@echo "test: cb_core noise-only cycle share, $(CORE_NOISE_PAIRS) candidates a code"
 	@$(call core_noise_run,$(CORE_NOISE_PAIRS),$(CORE_NOISE_POINTS))
 
 # 60 candidates at AL 8 with the ib4 sets only, under a minute
-core-noise-smoke:
+core-noise-smoke: $(CORE_DPI_LIB)
 	@echo "test: cb_core noise-only cycle share, $(CORE_NOISE_SMOKE_PAIRS) candidates at AL 8"
 	@$(call core_noise_run,$(CORE_NOISE_SMOKE_PAIRS),$(word 2,$(CORE_NOISE_POINTS)))
 

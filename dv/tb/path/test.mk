@@ -1,7 +1,9 @@
 # Unit tests of the list sorter and of the path unit on UCI segments
 
 PATH_TB := dv/tb/path
-PATH_UCI_DPI := $(PATH_TB)/cb_path_uci_dpi.cpp $(CBM_SOURCES)
+PATH_UCI_DPI_LIB := $(DPI_BUILD)/libcb_path_uci_dpi.so
+
+$(eval $(call cbm_dpi_lib,$(PATH_UCI_DPI_LIB),$(PATH_TB)/cb_path_uci_dpi.cpp))
 
 TESTS += test-cb-path-sort test-cb-path-uci
 
@@ -9,6 +11,6 @@ test-cb-path-sort:
 	@echo "test: cb_path_sort_tb, seed $(SEED)"
 	$(call sim_run,$(PATH_TB)/cb_path_sort_tb.f,cb_path_sort_tb,$(SEED),,$(call random_start,cb_path_sort))
 
-test-cb-path-uci:
+test-cb-path-uci: $(PATH_UCI_DPI_LIB)
 	@echo "test: cb_path_uci_tb, seed $(SEED)"
-	$(call sim_run,$(PATH_TB)/cb_path_uci_tb.f,cb_path_uci_tb,$(SEED),$(PATH_UCI_DPI) -I$(CBM_DIR),$(call random_start,cb_path))
+	$(call sim_run,$(PATH_TB)/cb_path_uci_tb.f,cb_path_uci_tb,$(SEED),$(call sim_dpi_lib,$(PATH_UCI_DPI_LIB)),$(call random_start,cb_path))

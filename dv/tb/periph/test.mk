@@ -4,16 +4,19 @@ PERIPH_TB := dv/tb/periph
 LLR_IN_RANDOM = $(call random_start,cb_llr_in)
 SCHED_RANDOM = $(call random_start,cb_sched)
 
-OUT_DPI := $(PERIPH_TB)/cb_out_dpi.cpp $(CBM_SOURCES) -I$(CBM_DIR)
+OUT_DPI_LIB := $(DPI_BUILD)/libcb_out_dpi.so
+OUT_DPI = $(call sim_dpi_lib,$(OUT_DPI_LIB))
 OUT_RANDOM = $(call random_start,cb_out cb_sched_rob)
+
+$(eval $(call cbm_dpi_lib,$(OUT_DPI_LIB),$(PERIPH_TB)/cb_out_dpi.cpp))
 
 TESTS += test-cb-out test-cb-out-small
 
-test-cb-out:
+test-cb-out: $(OUT_DPI_LIB)
 	@echo "test: cb_out_tb (4 cores, 16 reorder entries), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_out_tb.f,cb_out_tb,$(SEED),$(OUT_DPI) -G NumCores=4 -G RobEntries=16,$(OUT_RANDOM))
 
-test-cb-out-small:
+test-cb-out-small: $(OUT_DPI_LIB)
 	@echo "test: cb_out_tb (1 core, 4 reorder entries), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_out_tb.f,cb_out_tb,$(SEED),$(OUT_DPI) -G NumCores=1 -G RobEntries=4,$(OUT_RANDOM))
 
@@ -66,12 +69,12 @@ $(SCHED_UCI): $(PERIPH_TB)/cb_sched_uci_ref.py $(wildcard dv/model/cbm/*.cpp dv/
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(PERIPH_TB)/cb_sched_uci_ref.py -o $@
 
-test-cb-sched-large: $(SCHED_UCI)
+test-cb-sched-large: $(SCHED_UCI) $(OUT_DPI_LIB)
 	@echo "test: cb_sched_tb (4 cores, 16 reorder entries, 144 units), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=4 -G RobEntries=16 \
 	  -G SlotUnits=144 +uci_segments=$(abspath $(SCHED_UCI)) $(OUT_DPI),$(SCHED_RANDOM))
 
-test-cb-sched-small: $(SCHED_UCI)
+test-cb-sched-small: $(SCHED_UCI) $(OUT_DPI_LIB)
 	@echo "test: cb_sched_tb (1 core, 4 reorder entries, 64 units), seed $(SEED)"
 	$(call sim_run,$(PERIPH_TB)/cb_sched_tb.f,cb_sched_tb,$(SEED),-G NumCores=1 -G RobEntries=4 \
 	  -G SlotUnits=64 +uci_segments=$(abspath $(SCHED_UCI)) $(OUT_DPI),$(SCHED_RANDOM))
