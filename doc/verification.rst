@@ -317,7 +317,7 @@ Dropping the 4 KB limit from the burst size in ``cb_out`` (row ``page_limit_drop
 Verilator build and coverage
 ----------------------------
 
-The simulator counts no line coverage, so the top-level testbench is also built with Verilator, and CI runs the top-level sets there. Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. The C++ is compiled at ``-O1``, except the code that runs only at time zero (the files that Verilator marks as slow), which is compiled without optimization because that takes about a quarter less compile time. Each coverage build compiles on ``TOP_COVERAGE_COMPILE_JOBS`` (4) jobs of its own beside those of make, because under make's job server the large build, the longest chain of ``make ci``, was left with one job while short tests held the others. The build of ``make top-verilator`` takes its compile jobs from the calling make under ``make -j``, and otherwise ``TOP_VERILATOR_JOBS`` (2) sets them. ``make top-verilator`` builds ``TOP_BUILD`` without coverage and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others).
+The simulator counts no line coverage, so the top-level testbench is also built with Verilator, and CI runs the top-level sets there. Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. The C++ is compiled at ``-O1``, except the code that runs only at time zero (the files that Verilator marks as slow), which is compiled without optimization because that takes about a quarter less compile time. Verilator splits the C++ into files of up to 100,000 statements, because every file loads the precompiled header of the whole model (128 MB in the large build), which costs close to a second of compile time a file. Each coverage build compiles on ``TOP_COVERAGE_COMPILE_JOBS`` (4) jobs of its own beside those of make, because under make's job server the large build, the longest chain of ``make ci``, was left with one job while short tests held the others. The build of ``make top-verilator`` takes its compile jobs from the calling make under ``make -j``, and otherwise ``TOP_VERILATOR_JOBS`` (2) sets them. ``make top-verilator`` builds ``TOP_BUILD`` without coverage and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others).
 
 ``make coverage`` builds the small and the large testbench with ``--coverage-line --coverage-user``, once each, and runs the three CI sets in shares. Each share is a simulator process of its own with a data file of its own, so that ``make -j`` spreads a set over several jobs and no single run holds up the others. ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` run every share of their set, and a single share runs as ``top-cov-<set>-<n>`` (``top-cov-large-2``, for example).
 
@@ -682,7 +682,7 @@ Three of the new rows first failed in ways that were not a kill. The LLR ingest 
 Make targets
 ------------
 
-``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. The pair sequence of ``core-test`` runs twice, in the simulator and under Verilator for ``core-cov``. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
+``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. The pair sequence of ``core-test`` runs twice, in the simulator and under Verilator for ``core-cov``. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The DPI code of each unit and core testbench (its own C++ file with the bit-exact model) is built once into a shared library in ``build/dpi``, which every run of that testbench loads, instead of being compiled again by the simulator on every run. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
 On a clean clone of commit 1372754 with an empty home folder and nothing else running on the 8-core machine, ``.ci/run`` passed in 23 minutes 22 seconds on four jobs (1,397 s for ``make ci``, 120 minutes of processor time), with the top-level sets from random contents and the shares described above. The time pinned to two cores has not been measured on this layout; with 120 minutes of processor time it cannot come under an hour. Earlier, before the shares, ``.ci/run`` took 50 minutes 47 seconds on four jobs (commit b3a5ba2) and 70 minutes 30 seconds pinned to two cores (commit 5325046), the two runs side by side, with ``top-cov-large`` as the long pole.
 
