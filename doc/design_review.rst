@@ -175,7 +175,7 @@ The plan was revised for UCI decoding (parity-check bits, CRC6 and CRC11, segmen
    * - 22. A = 361, E = 1,100 on one core. The two segments have equal N, K and E, so segment 1 reuses segment 0's plan with its filler position frozen, and a_180 is forced to 0. A UCI pair can also reuse a DCI plan of equal N, K and E, with its interleaving map and 24 CRC bits.
      - high
      - The plan's reuse key holds the job kind, A_s, E_r and the filler flag, which fix N, K_r, the rate-matching mode, n_PC and n_PC^wm, and the DCI key as before. A UCI request never reuses a DCI plan, and the reverse.
-     - ``core-test`` (both segments of two odd-A codewords in the order 0, 1, 1, 0, 0, and four UCI codes taking turns with DCI pairs of equal N, K and E, on one core), ``test-cb-plan`` (the same orders, every request checked for a fresh build)
+     - ``core-test`` (both segments of two odd-A codewords in the order 0, 1, 1, 0, 0, and four UCI codes taking turns with DCI pairs of equal N, K and E, on one core), ``test-cb-plan`` (both segments of odd-A codewords, and UCI codes next to DCI codes of equal N, K and E, each pair requested in turn in either order, every request checked for a fresh build)
    * - 23. A 16-slot ring, threshold 16, records of 3 slots. After five records 15 slots are unread, the sixth needs 3 free slots, the unread count stays below the threshold and no interrupt comes. A ring smaller than one record can never write.
      - high
      - A ring-stall interrupt cause is raised while the next record waits for space, and a UCI doorbell is refused while the ring has fewer than 8 slots.
@@ -183,7 +183,7 @@ The plan was revised for UCI decoding (parity-check bits, CRC6 and CRC11, segmen
    * - 24. A 3-slot record at the last slot of the ring is split, the first burst's response moves ``RING_WR`` past the header, and the host reads a header whose payload slots still hold the previous lap.
      - medium
      - ``RING_WR`` and the unread count advance by a whole record after the write response of its last burst.
-     - top-level ``uci_split`` on both builds (``RING_WR`` read back to back while records split at the ring end and at 4 KB, the second burst's response delayed), ``test-cb-out``, and the proofs ``formal-out-prove`` (8 slots, and 1, 4 and 32,768 slots) with their simulation twins
+     - top-level ``uci_split`` on both builds (``RING_WR`` read back to back while records split at the ring end and at 4 KB, the second burst's response delayed), ``test-cb-out``, the proofs ``formal-out-prove`` (8 slots), ``formal-out-prove-ring1``, ``formal-out-prove-ring4`` and ``formal-out-prove-ring32k`` (1, 4 and 32,768 slots), and their simulation twins ``test-fv-out``, ``test-fv-out-small`` and ``test-fv-out-large`` (8, 4 and 32 slots)
    * - 25. Segment 0 is dispatched with generation 7 in the cycle of a commit and segment 1 a cycle later with generation 8, or the two segments' sums fall on either side of a boundary. One set and generation field misreports a segment.
      - medium
      - Each segment has its own status, metric, cycles, set and generation in the UCI record header.
