@@ -428,6 +428,34 @@ The cover points of the test plan are the cover properties of the RTL in the tab
      - ``SpaceLimited``
      - a burst shortened to the free ring space
      - hit
+   * - ``cb_out``
+     - ``UciPageSplit``
+     - a UCI record burst shortened to end at a 4 KB boundary
+     - hit
+   * - ``cb_out``
+     - ``UciRingEndSplit``
+     - a UCI record burst shortened to end at the ring end
+     - hit
+   * - ``cb_out``
+     - ``UciWaitsForSpace``
+     - a held UCI record waits for ring space before its first burst
+     - hit
+   * - ``cb_out``
+     - ``UciHeaderOnlyRecord``
+     - a UCI record of one slot (header only) taken for writing
+     - hit
+   * - ``cb_out``
+     - ``UciTwoSlotRecord``
+     - a UCI record of 2 slots taken for writing
+     - hit
+   * - ``cb_out``
+     - ``UciFiveSlotRecord``
+     - a UCI record of 5 slots taken for writing
+     - hit
+   * - ``cb_out``
+     - ``UciLongestRecord``
+     - a UCI record of ``UciMaxSlots`` slots, the longest, taken for writing
+     - hit
    * - ``cb_llr_in``
      - ``OwedFillDropped``
      - a fill on an owed tag dropped at its start
@@ -480,12 +508,68 @@ The cover points of the test plan are the cover properties of the RTL in the tab
      - ``UnboundSkip``
      - an expired head job skipped before it binds a fill
      - hit
+   * - ``cb_sched``
+     - ``UciSegmentDispatch``
+     - a UCI segment dispatched to a core
+     - hit
+   * - ``cb_sched``
+     - ``UciJobLive``
+     - a UCI job live (``uci_live_o`` asserted)
+     - hit
    * - ``cb_sched_live``
      - ``Full``
      - every live job tag in use
      - hit
+   * - ``cb_sched_uci``
+     - ``OneSegmentCodeword``
+     - a valid codeword of one segment emitted
+     - hit
+   * - ``cb_sched_uci``
+     - ``TwoSegmentCodeword``
+     - the second segment of a two-segment codeword emitted
+     - hit
+   * - ``cb_sched_uci``
+     - ``InvalidCodeword``
+     - an invalid codeword emitted
+     - hit
+   * - ``cb_sched_uci``
+     - ``StagesFull``
+     - the walk, check, segment and raw stages all hold an entry
+     - hit
+   * - ``cb_core``
+     - ``UciCrc6``
+     - a UCI segment with CRC6 starts
+     - hit
+   * - ``cb_core``
+     - ``UciCrc11``
+     - a UCI segment with CRC11 starts
+     - hit
+   * - ``cb_core``
+     - ``UciPcWithoutWeight``
+     - a CRC6 segment with parity-check bits and n_PC^wm = 0 starts
+     - hit
+   * - ``cb_core``
+     - ``UciPcWithWeight``
+     - a segment with n_PC^wm = 1 starts
+     - hit
+   * - ``cb_core``
+     - ``UciRepetition``
+     - a UCI segment with repetition starts
+     - hit
+   * - ``cb_core``
+     - ``UciPuncture``
+     - a UCI segment with puncturing starts
+     - hit
+   * - ``cb_core``
+     - ``UciShorten``
+     - a UCI segment with shortening starts
+     - hit
+   * - ``cb_core``
+     - ``UciFiller``
+     - a UCI segment with the filler bit starts
+     - hit
 
-In the ``.ci/run`` above, all 17 points were hit. ``Full`` of the live-tag list is reached by ``live_tags`` in the small and large CI sets.
+In ``make coverage`` on commit 4d9dd93 (seed 1, both builds and the core-level run), all 38 points were hit. ``Full`` of the live-tag list is reached by ``live_tags`` in the small and large CI sets.
 
 Random initial state
 --------------------

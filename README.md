@@ -89,7 +89,7 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | false alarms of the bit-exact model against the floating-point decoder, same eight RNTIs | at most 1.5 times | 0 (ib4) and 5 (ib3) against 5 over 1,200,000 noise-only candidates (200,000 per code), ratios 0 (95% range 0 to 1.09) and 1.00 (0.23 to 4.35) | `make sweep-falsealarm` |
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
-| RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level run, from random contents, version 1.1 (commit dc2793a) | 90% | 98.9% of lines and 98.3% of branches over both builds, every unit at 97.8% of lines or more (98.9% and 98.2% from the top-level runs alone); 17 of 17 cover points hit | `make coverage` |
+| RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level run, from random contents, version 1.1 (commit 4d9dd93) | 90% | 98.9% of lines and 98.3% of branches over both builds, every unit at 97.8% of lines or more (98.9% and 98.3% from the top-level runs alone); 38 of 38 cover points hit | `make coverage` |
 | mutants, version 1.1 | every one killed, proved equivalent or waived (at most two) | 56 rows: 49 killed, 5 proved equivalent, 2 waived | `make mutants`, `scripts/mutants.py run --ids ID`, `make mutants-prove` |
 | small build after synthesis, slow corner, 2,604 ps | no negative slack, and at least 100 ps in the plain report | +185 ps in the plain report, 0 ps on the synthesis tool's layout estimate, 548,510 cells | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps | as above | +173 ps in the plain report, 0 ps on the layout estimate, 2,054,149 cells | `make synth TOP=cb_top SYNTH_BUILD=large` |
