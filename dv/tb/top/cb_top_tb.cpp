@@ -631,6 +631,20 @@ int tb_uci_slots(int job_index, int codeword) {
   return cbm_uci_record_slots(static_cast<int>(job->codeword[2 * codeword + 1] & 0x7FF));
 }
 
+// Codeword word w (0 or 1) of codeword c of a UCI job as staged, or -1
+int tb_uci_codeword_word(int job_index, int codeword, int word) {
+  const cbm_job_t *job = uci_job(job_index);
+  if (!job || codeword < 0 || codeword >= static_cast<int>(job->header1 & 0x1FF)) return -1;
+  return static_cast<int>(job->codeword[2 * codeword + (word & 1)]);
+}
+
+// Complete units of the fill that a job binds, or -1
+int tb_job_fill_units(int job_index) {
+  if (job_index < 0 || job_index >= static_cast<int>(g_jobs.size())) return -1;
+  const Fill *fill = find_fill(g_jobs[job_index].fill);
+  return fill ? fill->received_units : -1;
+}
+
 // Segment count of codeword c, by the rule of the interface specification
 int tb_uci_segment_count(int job_index, int codeword) {
   const cbm_job_t *job = uci_job(job_index);

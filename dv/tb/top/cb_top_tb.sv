@@ -142,6 +142,9 @@ module cb_top_tb #(
                                             input int generation0, input int generation1,
                                             input int ended0, input int ended1,
                                             output bit [2047:0] record);
+  import "DPI-C" function int tb_uci_codeword_word(input int job, input int codeword,
+                                                   input int word);
+  import "DPI-C" function int tb_job_fill_units(input int job);
 
   // Clock and resets
   logic clk = 1'b0;

@@ -14,6 +14,12 @@
 
   // Results of the UCI records checked, for the sweeps
   int unsigned uci_mixed = 0;
+  int unsigned uci_kinds[6];
+
+  // Status and cycle count of every segment checked, for the deadline rules
+  int uci_log_job[$];
+  int uci_log_status[$];
+  int uci_log_cycles[$];
   int uci_last_codeword = -1;
   int uci_last_status[2];
   int uci_last_generation[2];
@@ -54,6 +60,45 @@
     if (index < 0) $fatal(1, "no UCI codeword A %0d E %0d class %0d", a, e, snr_class);
     if (tb_fill_uci(fill, first_unit, index, scale) != 0)
       $fatal(1, "UCI codeword A %0d E %0d does not fit at unit %0d", a, e, first_unit);
+  endfunction
+
+  function automatic int uci_ceil_log2(int value);
+    int log2 = 0;
+    while ((1 << log2) < value) log2++;
+    return log2;
+  endfunction
+
+  // Invalid codeword kinds, in the order of the rules
+  localparam int UciValid = 0;
+  localparam int UciBadA = 1;
+  localparam int UciBadE = 2;
+  localparam int UciPastFill = 3;
+  localparam int UciShortE = 4;
+  localparam int UciLongCode = 5;
+
+  // Kind of a codeword by the rules of the interface specification, written here apart from
+  // the model, with the mother code length of 3GPP TS 38.212 5.3.1 (n_max = 10)
+  function automatic int uci_rule_kind(int a, int e, int first_unit, int fill_units);
+    int segments;
+    int k;
+    int e_seg;
+    int n_pc;
+    int log2_e;
+    int n;
+    int n2;
+    if (a < 12 || a > 1706) return UciBadA;
+    if (e < 32 || e > 8192) return UciBadE;
+    if (first_unit + (e + 107) / 108 > fill_units) return UciPastFill;
+    segments = (a >= 1013 || (a >= 360 && e >= 1088)) ? 2 : 1;
+    k = (a + segments - 1) / segments + (a <= 19 ? 6 : 11);
+    e_seg = e / segments;
+    n_pc = a <= 19 ? 3 : 0;
+    if (k + n_pc > e_seg) return UciShortE;
+    log2_e = uci_ceil_log2(e_seg);
+    n = (8 * e_seg <= 9 * (1 << (log2_e - 1)) && 16 * k < 9 * e_seg) ? log2_e - 1 : log2_e;
+    n2 = uci_ceil_log2(8 * k);
+    if (n2 < n) n = n2;
+    return n >= 10 ? UciLongCode : UciValid;
   endfunction
 
   function automatic int uci_seg_field(logic [2047:0] record, int r, int low, int width);
@@ -127,6 +172,23 @@
     end
     status = int'(want[35:32]);
 
+    // Hold the model's segment count and validity to the rules of the specification
+    begin
+      int word0 = tb_uci_codeword_word(entry.job, entry.pair, 0);
+      int a = tb_uci_codeword_word(entry.job, entry.pair, 1) & 32'h7FF;
+      int e = (word0 >> 16) & 32'h3FFF;
+      int kind = uci_rule_kind(a, e, word0 & 32'hFF, tb_job_fill_units(entry.job));
+      bit invalid = kind != UciValid;
+      if (int'(want[37:36]) != segments)
+        fail($sformatf("model gives %0d segments for A %0d E %0d, the rule %0d", int'(want[37:36]),
+                       a, e, segments));
+      if (!any_ended && (status == StatusInvalid) != invalid)
+        fail($sformatf("model status %s for A %0d E %0d from unit %0d of %0d, the rules say %s",
+                       status_name(status), a, e, word0 & 32'hFF, tb_job_fill_units(entry.job),
+                       invalid ? "invalid" : "valid"));
+      uci_kinds[kind]++;
+    end
+
     // Compare the header slot
     compare_field("job tag", record[255:0], want[255:0], 0, 16, mismatches);
     compare_field("pair", record[255:0], want[255:0], 16, 8, mismatches);
@@ -198,7 +260,12 @@
         end
       end
     end
-    for (int r = 0; r < segments; r++) if (seg_status[r] == StatusSkipped) any_skipped = 1;
+    for (int r = 0; r < segments; r++) begin
+      if (seg_status[r] == StatusSkipped) any_skipped = 1;
+      uci_log_job.push_back(entry.job);
+      uci_log_status.push_back(seg_status[r]);
+      uci_log_cycles.push_back(cycles[r]);
+    end
     if (entry.job == skipped_job && !(seg_status[0] == StatusSkipped
                                       && (segments == 1 || seg_status[1] == StatusSkipped))) begin
       fail($sformatf("UCI record %0d (job %0d codeword %0d) follows a skipped segment of its job",
@@ -371,6 +438,7 @@
   task automatic test_uci_segments();
     int job;
     int fill;
+    int busy_jobs;
     job_desc desc;
     uci_start(0);
     uci_busy_max = 0;
@@ -401,12 +469,30 @@
       run_job(desc, fill, SLOT_UNITS, job);
     end
     wait_records();
+    busy_jobs = uci_busy_max;
+
+    // Post one two-segment codeword alone, so that two busy cores can only be its segments
+    uci_busy_max = 0;
+    for (int j = 0; j < 2; j++) begin
+      fill = new_fill(SLOT_UNITS, 4, 8);
+      desc = new_uci_job(7 + j, 3 - j);
+      place_uci(fill, 0, j ? 600 : 361, j ? 1150 : 1089, 0);
+      add_codeword(desc, 0, j ? 600 : 361, j ? 1150 : 1089);
+      run_job(desc, fill, SLOT_UNITS, job);
+      wait_records();
+    end
     uci_core_watching = 0;
     idle_cycles(20);
     while (read_lock) @(posedge clk);
-    note($sformatf("at most %0d cores busy at once", uci_busy_max));
-    if (NUM_CORES > 1) expect_min("cores busy at once", uci_busy_max, 2);
-    expect_min("ok records", status_count[StatusOk], 8);
+    note($sformatf("at most %0d cores busy at once, %0d with one codeword alone", busy_jobs,
+                   uci_busy_max));
+    if (NUM_CORES > 1) begin
+      expect_min("cores busy at once", busy_jobs, 2);
+      expect_min("cores busy with one two-segment codeword alone", uci_busy_max, 2);
+    end else if (uci_busy_max > 1) begin
+      fail($sformatf("%0d cores busy in a build of one core", uci_busy_max));
+    end
+    expect_min("ok records", status_count[StatusOk], 10);
   endtask
 
   // Segments of one codeword that choose different sets from their own LLRs
@@ -466,7 +552,24 @@
           idle_cycles(offset);
           abort_job(job, desc.tag, accepted);
         end
+        uci_log_job.delete();
+        uci_log_status.delete();
+        uci_log_cycles.delete();
         wait_records(100000);
+
+        // Check the segments against the deadline, as for a downlink pair
+        if (pass == 1) begin
+          foreach (uci_log_job[i]) begin
+            if (uci_log_job[i] != job) continue;
+            if ((uci_log_status[i] == StatusOk || uci_log_status[i] == StatusCrcFail)
+                && uci_log_cycles[i] > int'(desc.deadline))
+              fail($sformatf("segment decoded in %0d cycles, more than its deadline of %0d",
+                             uci_log_cycles[i], desc.deadline));
+            if (uci_log_status[i] == StatusAborted && uci_log_cycles[i] > int'(desc.deadline) + 32)
+              fail($sformatf("segment aborted after %0d cycles, deadline %0d", uci_log_cycles[i],
+                             desc.deadline));
+          end
+        end
       end
       note($sformatf("%s sweep: %0d codewords with one segment decoded and one ended",
                      pass ? "deadline" : "abort", uci_mixed));
@@ -533,6 +636,7 @@
     int past_e;
     job_desc desc;
     uci_start(0);
+    foreach (uci_kinds[k]) uci_kinds[k] = 0;
     fill = new_fill(SLOT_UNITS, 4, 8);
     place_uci(fill, 0, 40, 200, 0);
     place_uci(fill, 2, 361, 1089, 0);
@@ -583,6 +687,13 @@
     wait_records();
     expect_min("invalid records", status_count[StatusInvalid], 15);
     expect_min("ok records", status_count[StatusOk], 3);
+
+    // Require every kind of invalid codeword by the rules
+    note($sformatf("codewords by rule: %0d valid, A %0d, E %0d, past the fill %0d, K_r + n_PC > E_r %0d, N = 1024 %0d",
+                   uci_kinds[UciValid], uci_kinds[UciBadA], uci_kinds[UciBadE],
+                   uci_kinds[UciPastFill], uci_kinds[UciShortE], uci_kinds[UciLongCode]));
+    for (int k = UciBadA; k <= UciLongCode; k++)
+      expect_min($sformatf("invalid codewords of kind %0d", k), uci_kinds[k], 1);
   endtask
 
   // 3-slot records through a 16-slot ring with threshold 16: only RING_STALL can call the host
@@ -763,6 +874,40 @@
     note($sformatf("RING_WR read %0d times", reads));
   endtask
 
+`ifndef CB_NETLIST_NUM_CORES
+  // Check the record writer's write index in every cycle of the split test, between the
+  // register reads. The netlist has no such port to watch.
+  int unsigned uci_wr_last = 0;
+  int unsigned uci_wr_samples = 0;
+  int unsigned uci_wr_errors = 0;
+
+  always @(negedge clk) begin
+    if (uci_watching && rst_n) begin
+      automatic int unsigned low = uci_complete_history[(cycle + 64 - 8) % 64];
+      automatic int unsigned unwrapped = (uci_wr_last & ~32'hFFFF) | int'(u_dut.u_out.ring_wr_o);
+      automatic string problem = "";
+      if (unwrapped < uci_wr_last) unwrapped += 32'h10000;
+      while (low != 0 && !uci_ends.exists(low)) low--;
+      if (unwrapped < uci_wr_last)
+        problem = $sformatf("went back from %0d to %0d", uci_wr_last, unwrapped);
+      else if (unwrapped > uci_complete)
+        problem = $sformatf("%0d ahead of the %0d slots whose responses arrived", unwrapped,
+                            uci_complete);
+      else if (!uci_ends.exists(unwrapped))
+        problem = $sformatf("%0d is not at the end of a record", unwrapped);
+      else if (unwrapped < low)
+        problem = $sformatf("%0d behind the %0d slots of records answered 8 cycles before",
+                            unwrapped, low);
+      if (problem != "") begin
+        uci_wr_errors++;
+        if (uci_wr_errors <= 10) fail($sformatf("write index in cycle %0d: %s", cycle, problem));
+      end
+      uci_wr_last = unwrapped;
+      uci_wr_samples++;
+    end
+  end
+`endif
+
   // Append invalid codewords until the next record would start slots before target
   function automatic void uci_pad_to(job_desc desc, ref int unsigned position,
                                      input int unsigned target);
@@ -794,6 +939,11 @@
     foreach (uci_complete_history[i]) uci_complete_history[i] = 0;
     uci_continuations = 0;
     uci_held = 0;
+`ifndef CB_NETLIST_NUM_CORES
+    uci_wr_last = 0;
+    uci_wr_samples = 0;
+    uci_wr_errors = 0;
+`endif
 
     // A 4-slot record across slots 64, 320 and 576 (4 KB) and 768, 1024 and 1280 (the ring
     // end), split 1 + 3, 2 + 2 and 3 + 1, each behind padding of invalid codewords
@@ -835,6 +985,11 @@
     uci_hold_cycles = 0;
     note($sformatf("%0d bursts continued a record, %0d responses held", uci_continuations,
                    uci_held));
+`ifndef CB_NETLIST_NUM_CORES
+    note($sformatf("write index checked in %0d cycles, %0d of them wrong", uci_wr_samples,
+                   uci_wr_errors));
+    expect_min("cycles with the write index checked", uci_wr_samples, 1000);
+`endif
     expect_min("bursts that continue a record", uci_continuations, 6);
     expect_min("ok records", status_count[StatusOk], 6);
   endtask
@@ -880,6 +1035,7 @@
     int kind;
     int low = 0;
     int high = 64;
+    int between = -1;
     uci_start(0);
     fast_writes();
     foreach (uci_commit_kinds[k]) uci_commit_kinds[k] = 0;
@@ -903,10 +1059,36 @@
     end else begin
       high = 0;
     end
-    for (int offset = high; offset < high + 8; offset++) uci_commit_run(fill, offset, kind);
+    for (int offset = high; offset < high + 8; offset++) begin
+      uci_commit_run(fill, offset, kind);
+      if (kind == 1) between = offset;
+    end
+
+    // Bisect for the first offset at which segment 1 keeps the old generation too, then step
+    // through the cycles on both sides of the second dispatch
+    if (between >= 0) begin
+      low = between;
+      high = between + 64;
+      uci_commit_run(fill, high, kind);
+      while (kind != 2 && high < 8192) begin
+        low = high;
+        high *= 2;
+        uci_commit_run(fill, high, kind);
+      end
+      while (high - low > 1) begin
+        int middle = (low + high) / 2;
+        uci_commit_run(fill, middle, kind);
+        if (kind == 2) high = middle;
+        else low = middle;
+      end
+      note($sformatf("segment 1 keeps the old generation from a commit %0d cycles after the doorbell",
+                     high));
+      for (int offset = high - 4; offset < high + 4; offset++) uci_commit_run(fill, offset, kind);
+    end
     note($sformatf("commit before both segments %0d times, between them %0d, after both %0d",
                    uci_commit_kinds[0], uci_commit_kinds[1], uci_commit_kinds[2]));
     expect_min("codewords with the commit between their segments", uci_commit_kinds[1], 1);
+    expect_min("codewords with the commit after both segments", uci_commit_kinds[2], 1);
   endtask
 
   // Reset in the middle of UCI traffic, with an access in the first cycle after it
