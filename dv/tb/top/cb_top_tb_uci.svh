@@ -301,6 +301,9 @@
     start_block(tables, base, log2_slots, thresh);
     reg_write(RegIrqEnable, 32'(1 << IrqJobDone | 1 << IrqRingThresh | 1 << IrqRingStall));
     uci_mixed = 0;
+    uci_log_job.delete();
+    uci_log_status.delete();
+    uci_log_cycles.delete();
   endtask
 
   // Fill a job with codewords of the frame file from shape index next on, as many as fit;
@@ -1029,8 +1032,8 @@
 
   // A commit swept across the cycles between the dispatches of a codeword's two segments:
   // bisect for the first offset at which segment 0 keeps the old generation, then step
-  // through the cycles around it
-  task automatic test_uci_commit_sweep();
+  // through the cycles around it, and with second set do the same at segment 1's dispatch
+  task automatic test_uci_commit_sweep(input bit second = 0);
     int fill;
     int kind;
     int low = 0;
@@ -1066,7 +1069,7 @@
 
     // Bisect for the first offset at which segment 1 keeps the old generation too, then step
     // through the cycles on both sides of the second dispatch
-    if (between >= 0) begin
+    if (second && between >= 0) begin
       low = between;
       high = between + 64;
       uci_commit_run(fill, high, kind);
@@ -1083,12 +1086,13 @@
       end
       note($sformatf("segment 1 keeps the old generation from a commit %0d cycles after the doorbell",
                      high));
-      for (int offset = high - 4; offset < high + 4; offset++) uci_commit_run(fill, offset, kind);
+      for (int offset = high > 4 ? high - 4 : 0; offset < high + 4; offset++)
+        uci_commit_run(fill, offset, kind);
     end
     note($sformatf("commit before both segments %0d times, between them %0d, after both %0d",
                    uci_commit_kinds[0], uci_commit_kinds[1], uci_commit_kinds[2]));
     expect_min("codewords with the commit between their segments", uci_commit_kinds[1], 1);
-    expect_min("codewords with the commit after both segments", uci_commit_kinds[2], 1);
+    if (second) expect_min("codewords with the commit after both segments", uci_commit_kinds[2], 1);
   endtask
 
   // Reset in the middle of UCI traffic, with an access in the first cycle after it
@@ -1159,6 +1163,7 @@
       "uci_ring_refuse": test_uci_ring_refuse();
       "uci_split": test_uci_split();
       "uci_commit_sweep": test_uci_commit_sweep();
+      "uci_commit_second": test_uci_commit_sweep(1);
       "uci_reset": test_uci_reset();
       default: found = 0;
     endcase
