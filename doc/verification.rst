@@ -254,6 +254,10 @@ The tests run in the following sets. CI runs the two small-build sets, the large
      - both
      - the UCI tests ``uci_alone``, ``uci_forced``, ``uci_mix``, ``uci_segments``, ``uci_sets``, ``uci_invalid``, ``uci_abort``, ``uci_abort_backpressure``, ``uci_ring_stall``, ``uci_ring_refuse``, ``uci_split``, ``uci_commit_sweep`` and ``uci_reset`` (``TOP_TESTS_UCI``), one simulator run each in ``top-uci``, and in three shares (small) and four (large) with a cycle watchdog of 3,000,000 under Verilator
      - under Verilator
+   * - ``top-uci-extra``
+     - both
+     - ``uci_commit_second`` (``TOP_TESTS_UCI_EXTRA``), the commit sweep carried on across the second segment's dispatch, one simulator run a build. It adds about two CPU minutes to the large build's commit sweep, so it stays out of CI
+     - no
    * - ``top-abort-test``
      - small
      - ``regs_abort``, ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``owed``, ``tag_reuse``, ``refusal_order``, ``drain``, ``drain_abort``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, one simulator run each
@@ -570,7 +574,7 @@ The three top-level CI sets were run once from random contents at seeds 1, 2 and
 Formal proofs
 -------------
 
-Three invariants are proved with SymbiYosys at small sizes, each on one unit inside a harness (``dv/formal/<name>/*_fv.sv``) that drives the unit as its neighbours may and checks it against its own bookkeeping. Yosys reads the RTL unchanged through ``read_slang``. Every proof starts from reset, and reset may be asserted again in any cycle.
+Four invariants are proved with SymbiYosys at small sizes, each on one unit inside a harness (``dv/formal/<name>/*_fv.sv``) that drives the unit as its neighbours may and checks it against its own bookkeeping. Yosys reads the RTL unchanged through ``read_slang``. Every proof starts from reset, and reset may be asserted again in any cycle.
 
 .. list-table::
    :header-rows: 1
@@ -591,6 +595,14 @@ Three invariants are proved with SymbiYosys at small sizes, each on one unit ins
      - ``cb_tbl`` with 2 cores and at most 3 snapshots in flight
      - k-induction
      - 3
+   * - ``out-prove``, ``out-prove-ring1``, ``out-prove-ring4``, ``out-prove-ring32k``
+     - ``cb_out`` with a ring of 8 slots, of 1 and 4 slots (downlink records only) and of 32,768 slots
+     - k-induction
+     - 3
+   * - ``out-cover``
+     - ``cb_out`` with a ring of 8 slots
+     - cover
+     - 36
    * - ``sort-cover``, ``rob-cover``, ``tbl-cover``
      - as above, sorter with 4 paths
      - cover
@@ -605,6 +617,9 @@ Reorder buffer
 Table store reference counts
    The harness holds each snapshot taken at ``snap_take_i`` until a core releases it. A held pair can be ended in any cycle, as a kill ends it, and is then released once like a finished pair, also in the cycle of a take, a commit or another release. Every bank's reference count equals the number of held snapshots that map the bank, the free-bank flag is set exactly when a bank is unmapped, not staged and held by no snapshot, a load never takes a bank that is mapped or held, and the store is never written in such a bank. Image reads are answered by a slave model with free data, response and timing.
 
+Record writer
+   A burst never writes a slot that the host has not read: from its address to its response, its last slot is at most 2^RING_SIZE slots past ``RING_RD``. ``RING_WR`` equals the acknowledged slot index, or the first slot of the UCI record that holds that index, so it moves only at a response and never past a record whose bursts are not all acknowledged. Bursts start at the issue index, cross neither the ring end nor a 4 KB boundary, and a burst that holds a slot of a UCI record holds no other record. The harness offers downlink and UCI records of every slot count, moves ``RING_RD`` forward by any amount up to ``RING_WR``, and changes the ring only while the unit is idle, as the register block does. ``dv/formal/README.rst`` lists every property.
+
 The harnesses also carry invariants on the unit's internal state (``fv_inv_*``), which are proved along with the rest. The proofs leave out the following:
 
 * The sorter at 8 paths, the size of the shipped decoder, because its proof did not finish within 20 minutes. It is covered by the harness simulation ``test-fv-sort-8``.
@@ -613,7 +628,7 @@ The harnesses also carry invariants on the unit's internal state (``fv_inv_*``),
 * Table store counts above 3, because at most 3 snapshots are in flight. The 6-bit counts overflow only past 63 references.
 * The table store contents, because the RAM macros are replaced by a model with free read data, and more than 2 cores.
 
-Yosys takes only immediate assertions and single-expression ``assert property``, so each rule is written twice in the harness: as a proof property (``fv_*``) and as a concurrent SVA property with implications, delays and ``$past`` (``sva_*``). The harness simulations ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large`` and ``test-fv-tbl`` run both sets in the simulator under random stimulus with one reset in mid-traffic, and each fails when too few events reached its checks. They are part of ``make test``.
+Yosys takes only immediate assertions and single-expression ``assert property``, so each rule is written twice in the harness: as a proof property (``fv_*``) and as a concurrent SVA property with implications, delays and ``$past`` (``sva_*``). The harness simulations ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large`` and ``test-fv-tbl`` run both sets in the simulator under random stimulus with one reset in mid-traffic, and each fails when too few events reached its checks. The record writer's simulations ``test-fv-out``, ``test-fv-out-small`` and ``test-fv-out-large`` (rings of 8, 4 and 32 slots) do the same from a single reset at the start. They are part of ``make test``.
 
 Every proof property (``fv_*``, with the invariants ``fv_inv_*``) is a clocked ``assert property`` outside the ``ifdef FORMAL`` blocks of its harness, so the simulator also runs each one as a concurrent assertion in the harness simulations, next to the ``sva_*`` twins. Only the reset assumption (``fv_reset_start``) and the cover statements are left to the proofs. Every proof property has a twin except ``fv_last`` of the reorder buffer and the ``fv_inv_*`` invariants.
 
@@ -746,7 +761,7 @@ On a clean clone of commit 1372754 with an empty home folder and nothing else ru
    * - ``test-cb-ram``, ``test-cb-out``, ``test-cb-out-small``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-path-uci``, ``test-cb-dec``
      - the unit testbenches
      - yes
-   * - ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large``, ``test-fv-tbl``
+   * - ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large``, ``test-fv-tbl``, ``test-fv-out``, ``test-fv-out-small``, ``test-fv-out-large``
      - the proof harnesses in the simulator
      - yes
    * - ``core-test``, ``core-saved``
@@ -806,7 +821,7 @@ On a clean clone of commit 1372754 with an empty home folder and nothing else ru
    * - ``core-noise``
      - the same at levels 4 and 8, A = 140, with 300 noise-only candidates each (``CORE_NOISE_PAIRS``) on the ib4 and on the ib3 sets, one simulation a code and family, ``CORE_NOISE_JOBS`` (2) at once. A share above 40 % is reported, and only a mismatch or a failed run fails. With 2,000 candidates a code (``make core-noise CORE_NOISE_PAIRS=2000``, seed 1, on the images of commit be619b6, 52 s on two jobs) the noise-only decodes took 1 % of a full decode at level 4 and 12 % at level 8 with both families, every result equal to the model.
      - no
-   * - ``top-test``, ``top-large-test``, ``top-smoke``, ``top-long``, ``top-large-throughput``
+   * - ``top-test``, ``top-large-test``, ``top-smoke``, ``top-long``, ``top-large-throughput``, ``top-uci-extra``
      - the top-level sets above in the simulator
      - no
    * - ``top-planted``
