@@ -355,7 +355,7 @@ The target then merges the data files of every share and of ``core-cov`` and run
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with its file and the reason. A row excludes the lines from ``function`` to ``endfunction``. The nine rows are constant functions that build ROM tables at elaboration (in ``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``, ``cb_path_crc`` and ``cb_tbl``) or are called only by such functions. They run before time zero, so no test can reach their lines.
 
-The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a clean clone of commit 1372754 (seed 1, top-level runs from random contents). Every share of the three sets passed, both totals are above 90 %, and the lowest unit is ``cb_pe`` at 97.0 % of lines and ``cb_pe`` at 96.2 % of branches.
+The figures below are those of ``make -j3 coverage`` on commit 4d9dd93 (version 1.1, seed 1, top-level runs from random contents), with the five sets and ``core-cov``. Every share passed, both totals are above 90 %, and the lowest unit is ``cb_path`` at 97.8 % of lines and ``cb_rrec`` at 96.9 % of branches. The top-level shares alone reach every line and branch point of the table but one line and one branch of ``cb_path``, which only ``core-cov`` reaches.
 
 .. list-table::
    :header-rows: 1
@@ -364,35 +364,35 @@ The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a
      - lines hit
      - branches hit
    * - ``cb_core``
-     - 176/179 (98.3 %)
-     - 85/87 (97.7 %)
+     - 200/203 (98.5 %)
+     - 98/100 (98.0 %)
    * - ``cb_csr``
-     - 210/210 (100.0 %)
+     - 212/212 (100.0 %)
      - 92/92 (100.0 %)
    * - ``cb_llr_in``
      - 260/264 (98.5 %)
      - 96/99 (97.0 %)
    * - ``cb_out``
-     - 131/133 (98.5 %)
-     - 50/51 (98.0 %)
+     - 296/299 (99.0 %)
+     - 124/126 (98.4 %)
    * - ``cb_path``
-     - 967/970 (99.7 %)
-     - 309/315 (98.1 %)
+     - 1,083/1,107 (97.8 %)
+     - 352/362 (97.2 %)
    * - ``cb_pe``
-     - 163/168 (97.0 %)
-     - 51/53 (96.2 %)
+     - 167/168 (99.4 %)
+     - 52/53 (98.1 %)
    * - ``cb_plan``
-     - 289/289 (100.0 %)
-     - 98/98 (100.0 %)
+     - 394/394 (100.0 %)
+     - 131/131 (100.0 %)
    * - ``cb_quant``
-     - 230/232 (99.1 %)
-     - 104/106 (98.1 %)
+     - 269/271 (99.3 %)
+     - 118/120 (98.3 %)
    * - ``cb_rrec``
-     - 174/174 (100.0 %)
-     - 69/69 (100.0 %)
+     - 483/488 (99.0 %)
+     - 154/159 (96.9 %)
    * - ``cb_sched``
-     - 502/506 (99.2 %)
-     - 166/167 (99.4 %)
+     - 813/817 (99.5 %)
+     - 250/251 (99.6 %)
    * - ``cb_tbl``
      - 182/184 (98.9 %)
      - 70/71 (98.6 %)
@@ -400,13 +400,15 @@ The figures below are those of ``make coverage`` in the passing ``.ci/run`` on a
      - 31/31 (100.0 %)
      - 17/17 (100.0 %)
    * - shared wrappers (``rtl/common``)
-     - 24/24 (100.0 %)
-     - 13/13 (100.0 %)
+     - 35/35 (100.0 %)
+     - 21/21 (100.0 %)
    * - all units
-     - 3,339/3,364 (99.3 %)
-     - 1,220/1,238 (98.5 %)
+     - 4,425/4,473 (98.9 %)
+     - 1,575/1,602 (98.3 %)
 
-With ``core-cov`` in the merge, ``make -j4 coverage`` on commit 7bc97dc (seed 1, a core sequence of 326 DCI pairs) passed with 3,340/3,364 lines (99.3 %) and 1,221/1,238 branches (98.6 %), and its table of the top-level shares alone gave the figures above. The core run added one line and one branch of ``cb_path_post``, and every unit kept the same number of lines and branch points, so no file was counted twice. On that commit the core build took 66 s of processor time in Verilator and 376 s to compile, and its run 52 s.
+Merged over one build's shares alone, the small build reached 98.6 % of lines and 97.5 % of branches and the large build 98.0 % and 96.8 %. No make target prints these per-build figures. The large build's shares miss three cover points of ``cb_llr_in`` (``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow``), which only set A of the small build reaches, once each.
+
+Release 1.0 (commit 1372754, three sets, before the UCI logic) gave 3,339/3,364 lines (99.3 %) and 1,220/1,238 branches (98.5 %). On commit 7bc97dc the core build took 66 s of processor time in Verilator and 376 s to compile, and its run 52 s.
 
 Cover points
 ------------
