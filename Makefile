@@ -42,6 +42,9 @@ else
 BUILDS ?= default
 endif
 
+# Builds and settings of the layout units
+include syn/pnr_units.mk
+
 # Tests, appended to by each test.mk
 TESTS :=
 SEED ?= 1

@@ -19,7 +19,20 @@ export SYNTH_HDL_FRONTEND = slang
 CB_PARAMS_small = NUM_CORES 1 SLOT_UNITS 64 ROB_ENTRIES 4
 CB_PARAMS_large = NUM_CORES 4 SLOT_UNITS 144 ROB_ENTRIES 16
 CB_PARAMS_default =
+
+# Per-unit settings
+include $(CB_ROOT)/syn/pnr_units.mk
+
+# Take a unit's own parameters for any build but default
+ifeq ($(CB_TOP),cb_top)
 export VERILOG_TOP_PARAMS = $(CB_PARAMS_$(CB_BUILD))
+else ifeq ($(CB_BUILD),default)
+export VERILOG_TOP_PARAMS =
+else ifneq ($(PNR_PARAMS_$(CB_BUILD)_$(CB_TOP)),)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS_$(CB_BUILD)_$(CB_TOP)))
+else
+$(error $(CB_TOP) has no parameters for build $(CB_BUILD) in syn/pnr_units.mk)
+endif
 
 # Constraints, the same file as synthesis
 export SDC_FILE = $(CB_ROOT)/syn/cb.sdc
@@ -37,17 +50,23 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan, with a unit's own utilization where it has one
+ifneq ($(PNR_UTILIZATION_$(CB_TOP)),)
+export CORE_UTILIZATION = $(PNR_UTILIZATION_$(CB_TOP))
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Per-unit floorplans
-include $(CB_ROOT)/syn/pnr_units.mk
-
 # Repair margins in ps, for the flow's setup and hold repair and the second hold repair.
 # Routing takes a few ps of the slack that repair builds, so repair aims above zero.
+ifneq ($(PNR_SETUP_MARGIN_$(CB_TOP)),)
+export SETUP_SLACK_MARGIN = $(PNR_SETUP_MARGIN_$(CB_TOP))
+endif
+ifneq ($(PNR_HOLD_MARGIN_$(CB_TOP)),)
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN_$(CB_TOP))
+endif
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN ?= 8
 

@@ -163,13 +163,21 @@ def check_unit(work, nickname):
     return 0
 
 
-def summarize(root, units):
-    header = ("unit", "cells", "macros", "die um2", "setup WC", "hold WC", "setup BC",
+def layout_folder(root, entry):
+    """Folder of a unit's build, given as unit or unit:build. The default build is laid out
+    in the unit's own name and any other build in unit_build."""
+    unit, _, build = entry.partition(":")
+    build = build or "default"
+    return unit, build, root / (unit if build == "default" else f"{unit}_{build}")
+
+
+def summarize(root, entries):
+    header = ("unit", "build", "cells", "macros", "die um2", "setup WC", "hold WC", "setup BC",
               "hold BC", "DRC", "layout", "equivalence", "time s")
     rows = [header]
     status = 0
-    for unit in units:
-        work = root / unit
+    for entry in entries:
+        unit, build, work = layout_folder(root, entry)
         layout = work / "layout.json"
         equivalence = work / "equivalence.txt"
         run_time = work / "time.txt"
@@ -182,9 +190,10 @@ def summarize(root, units):
                 return "-"
             return f"{figures[key]:.{digits}f}" if digits else str(figures[key])
 
-        row = (unit, value("cells"), value("macros"), value("die_area", 1), value("setup_WC", 1),
-               value("hold_WC", 1), value("setup_BC", 1), value("hold_BC", 1),
-               value("drc"), figures.get("layout", "not run"), verdict, seconds)
+        row = (unit, build, value("cells"), value("macros"), value("die_area", 1),
+               value("setup_WC", 1), value("hold_WC", 1), value("setup_BC", 1),
+               value("hold_BC", 1), value("drc"), figures.get("layout", "not run"), verdict,
+               seconds)
         rows.append(row)
         if figures.get("layout") != "pass" or verdict != "pass":
             status = 1
@@ -199,7 +208,7 @@ def main():
     parser.add_argument("--work", type=Path, help="layout folder of one unit")
     parser.add_argument("--nickname", help="design nickname of the flow")
     parser.add_argument("--summary", type=Path, help="root of the unit folders")
-    parser.add_argument("units", nargs="*")
+    parser.add_argument("units", nargs="*", help="units of the summary, as unit or unit:build")
     args = parser.parse_args()
     if args.summary:
         return summarize(args.summary, args.units)

@@ -1,20 +1,19 @@
-# Castlebar-SCL floorplans of the layout units
+# Castlebar-SCL settings of the layout units
+
+# Parameters of a unit's build other than default, named as the unit declares them.
+# The small build of these units is the default one, and the other units have no
+# parameters, so they have only the default build.
+PNR_PARAMS_large_cb_csr = NumCores=4 SlotUnits=144 RobEntries=16
+PNR_PARAMS_large_cb_llr_in = NumCores=4 SlotUnits=144
+PNR_PARAMS_large_cb_sched = NumCores=4 RobEntries=16
+PNR_PARAMS_large_cb_tbl = NumCores=4
 
 # Core utilization in percent, where a unit needs other than config.mk gives
-
-ifneq ($(PNR_UTILIZATION_$(CB_TOP)),)
-export CORE_UTILIZATION = $(PNR_UTILIZATION_$(CB_TOP))
-endif
+# (PNR_UTILIZATION_<unit>)
 
 # Repair margins in ps, where a unit needs other than config.mk gives
+# (PNR_SETUP_MARGIN_<unit>, PNR_HOLD_MARGIN_<unit>)
 
 # Aim hold repair of cb_tbl higher, because routing took about 10 ps from the
 # input paths into the enables of its RAM macros at BC.
 PNR_HOLD_MARGIN_cb_tbl = 16
-
-ifneq ($(PNR_SETUP_MARGIN_$(CB_TOP)),)
-export SETUP_SLACK_MARGIN = $(PNR_SETUP_MARGIN_$(CB_TOP))
-endif
-ifneq ($(PNR_HOLD_MARGIN_$(CB_TOP)),)
-export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN_$(CB_TOP))
-endif
