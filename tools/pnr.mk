@@ -18,7 +18,22 @@ EQ_RSS_GB ?=
 
 PNR_ROOT = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/config.mk)
-pnr_dir = $(PNR_ROOT)/$(PNR_UNIT)
+
+# Parameters of a unit's build: unit, build. The default build has none, cb_top takes those
+# of its shipped builds, and another unit its own from syn/pnr_units.mk.
+pnr_params_of = $(strip $(if $(filter default,$(2)),,\
+  $(if $(filter cb_top,$(1)),$(PARAMS_$(2)),$(PNR_PARAMS_$(2)_$(1)))))
+
+# Units of PNR_UNITS that have no parameters for PNR_BUILD
+pnr_missing = $(strip $(if $(filter-out default,$(PNR_BUILD)),\
+  $(foreach unit,$(PNR_UNITS),$(if $(call pnr_params_of,$(unit),$(PNR_BUILD)),,$(unit)))))
+
+# Layout folder and summary entry of a unit's build, the default build in the unit's name
+pnr_folder = $(1)$(if $(filter-out default,$(2)),_$(2))
+pnr_summary = $(PNR_ROOT)/summary$(if $(filter-out default,$(PNR_BUILD)),_$(PNR_BUILD)).txt
+
+pnr_params = $(call pnr_params_of,$(PNR_UNIT),$(PNR_BUILD))
+pnr_dir = $(PNR_ROOT)/$(call pnr_folder,$(PNR_UNIT),$(PNR_BUILD))
 pnr_nickname = $(PNR_UNIT)_$(PNR_BUILD)
 pnr_results = $(pnr_dir)/results/asap7/$(pnr_nickname)/base
 pnr_netlist = $(abspath $(BUILD_DIR))/synth/$(pnr_nickname)/$(PNR_UNIT).v
@@ -31,6 +46,9 @@ EQ_X_FINDINGS = ^(x|undriven|full_case|parallel_case)[[:space:]]
 
 # Every unit in turn, one layout at a time, then the summary
 pnr: tools-check
+	@if [ -n "$(pnr_missing)" ]; then \
+	  echo "error: no $(PNR_BUILD) build in syn/pnr_units.mk for $(pnr_missing)" >&2; exit 1; \
+	fi
 	@mkdir -p $(PNR_ROOT)
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
@@ -38,14 +56,20 @@ pnr: tools-check
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
 	echo "pnr: summary"; \
-	$(PYTHON) syn/pnr_check.py --summary $(PNR_ROOT) $(PNR_UNITS) | tee $(PNR_ROOT)/summary.txt; \
+	$(PYTHON) syn/pnr_check.py --summary $(PNR_ROOT) $(addsuffix :$(PNR_BUILD),$(PNR_UNITS)) \
+	  | tee $(pnr_summary); \
 	test $${PIPESTATUS[0]} -eq 0 || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED, see the table above" >&2; fi; \
 	exit $$status
 
+# Stop on a unit without parameters for the build
+pnr_build_check = @test "$(PNR_BUILD)" = default -o -n "$(pnr_params)" \
+  || { echo "error: no $(PNR_BUILD) build of $(PNR_UNIT) in syn/pnr_units.mk" >&2; exit 1; }
+
 # One unit: synthesis, layout and its check, then equivalence of the routed netlist
 pnr-unit:
 	@test -n "$(PNR_UNIT)" || { echo "error: set PNR_UNIT" >&2; exit 1; }
+	$(pnr_build_check)
 	@rm -rf $(pnr_dir)
 	@mkdir -p $(pnr_eq)/in
 	@status=0; \
@@ -69,9 +93,13 @@ pnr-unit:
 
 # Synthesis with the inner stages kept for the equivalence checker
 pnr-synth:
-	@echo "pnr: $(PNR_UNIT) synthesis"
+	@test -n "$(PNR_UNIT)" || { echo "error: set PNR_UNIT" >&2; exit 1; }
+	$(pnr_build_check)
+	@echo "pnr: $(PNR_UNIT) synthesis ($(PNR_BUILD)$(if $(pnr_params),: $(pnr_params)))"
+	@mkdir -p $(pnr_eq)
 	@SYN_STAGES=$(pnr_eq)/stages $(MAKE) --no-print-directory synth \
-	  TOP=$(PNR_UNIT) SYNTH_BUILD=$(PNR_BUILD) SYN_THREADS=$(PNR_CORES) > $(pnr_dir)/synth.log 2>&1 \
+	  TOP=$(PNR_UNIT) SYNTH_BUILD=$(PNR_BUILD) PARAMS_$(PNR_BUILD)="$(pnr_params)" \
+	  SYN_THREADS=$(PNR_CORES) > $(pnr_dir)/synth.log 2>&1 \
 	  || { tail -20 $(pnr_dir)/synth.log >&2; exit 1; }
 	@grep -h "FLOW-040" $(pnr_dir)/synth.log || true
 
@@ -94,9 +122,10 @@ pnr-layout:
 
 # Equivalence of the routed netlist with the RTL, run in its own real folder
 pnr-equivalence:
+	$(pnr_build_check)
 	@echo "pnr: $(PNR_UNIT) equivalence of the routed netlist"
 	@rm -f $(pnr_dir)/equivalence.txt
-	@$(SYN) ref --top $(PNR_UNIT) $(addprefix -G ,$(PARAMS_$(PNR_BUILD))) \
+	@$(SYN) ref --top $(PNR_UNIT) $(addprefix -G ,$(pnr_params)) \
 	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
 	  --findings $(pnr_eq)/in/findings.txt -o $(pnr_eq)/in/ref.v -F $(RTL_LIST) \
 	  > $(pnr_eq)/ref.log 2>&1 || { tail -20 $(pnr_eq)/ref.log >&2; echo "fail reference" > $(pnr_dir)/equivalence.txt; exit 1; }
