@@ -14,6 +14,7 @@
 
   // Results of the UCI records checked, for the sweeps
   int unsigned uci_mixed = 0;
+  int unsigned uci_split_status = 0;
   int uci_last_codeword = -1;
   int uci_last_status[2];
   int uci_last_generation[2];
@@ -211,6 +212,9 @@
     end
     if (any_skipped) skipped_job = entry.job;
     if (any_ended && any_decoded) uci_mixed++;
+    if (segments == 2 && (uci_seg_field(want, 0, 0, 4) == StatusNoTable)
+        != (uci_seg_field(want, 1, 0, 4) == StatusNoTable) && !any_ended)
+      uci_split_status++;
 
     if (mismatches != 0)
       fail($sformatf("UCI record at slot %0d (job %0d tag %h codeword %0d, A %0d, model %s, segments %s/%s at generations %0d/%0d) differs",
@@ -962,6 +966,269 @@
     expect_min("ok records after reset", status_count[StatusOk], 1);
   endtask
 
+  // Records of 1 to 8 slots through the smallest ring that takes UCI jobs, 8 slots with a
+  // 4 KB boundary at slot 4, so that an 8-slot record needs the whole ring and most records
+  // are split at the ring end, at the boundary or at both
+  localparam logic [39:0] UciEightBase = 40'h03_0000_1000 - 40'd128;
+
+  task automatic test_uci_ring_eight();
+    int job;
+    int fill;
+    int position = 0;
+    job_desc desc;
+    uci_start(0, UciEightBase, 3);
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 600, 1150, 0);
+    place_uci(fill, 11, 12, 64, 0);
+    place_uci(fill, 12, 257, 576, 0);
+    place_uci(fill, 18, 40, 200, 0);
+
+    // Slot counts 8, 4, 2, 6, 3, 1, 8, 2, 5, 7, 1 and 8 from slot 0 on
+    for (int pass = 0; pass < 2; pass++) begin
+      desc = new_uci_job(21 + pass, 3 - pass);
+      add_codeword(desc, 0, 1706, 2000);
+      add_codeword(desc, 0, 600, 1150);
+      add_codeword(desc, 11, 12, 64);
+      add_codeword(desc, 0, 1100, 100);
+      add_codeword(desc, 12, 257, 576);
+      add_codeword(desc, 0, 5, 64);
+      add_codeword(desc, 0, 1706, 8192);
+      add_codeword(desc, 18, 40, 200);
+      add_codeword(desc, 0, 800, 100);
+      add_codeword(desc, 0, 1300, 100);
+      add_codeword(desc, 0, 2047, 64);
+      add_codeword(desc, 0, 1706, 2000);
+      for (int c = 0; c < desc.codeword.size() / 2; c++)
+        position += tb_uci_slots_of_a(int'(desc.codeword[2*c+1][10:0]));
+      stall_services = 0;
+      run_job(desc, fill, SLOT_UNITS, job);
+      wait_records();
+      note($sformatf("pass %0d: %0d slots written, %0d host services on RING_STALL", pass,
+                     position, stall_services));
+      expect_min("host services on RING_STALL", stall_services, 1);
+    end
+    reg_check(RegRingWr, 32'(position), 32'hFFFF);
+    expect_min("ok records", status_count[StatusOk], 6);
+    expect_min("invalid records", status_count[StatusInvalid], 14);
+  endtask
+
+  // Codewords whose segments end in different statuses: set 0 is left unmapped, and zeroed
+  // LLRs choose it, so one segment reports no-table beside a decoded one
+  task automatic test_uci_status();
+    int job;
+    int fill;
+    job_desc desc;
+    uci_start(-1);
+    uci_split_status = 0;
+    for (int s = 1; s < 16; s++) load_set(s, image_uniform4[s]);
+    for (int b = 1; b <= 15; b++) set_boundary(b, boundary_default[b-1]);
+    commit(16'hFFFE);
+    check_table_registers();
+
+    // Zero segment 0, segment 1, or one segment of a noisy codeword
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 361, 1089, 0);
+    tb_fill_scale(fill, 0, 544, 0);
+    place_uci(fill, 11, 360, 1088, 0);
+    tb_fill_scale(fill, 11 * 108 + 544, 544, 0);
+    place_uci(fill, 22, 600, 1150, 1);
+    tb_fill_scale(fill, 22 * 108 + 575, 575, 0);
+    place_uci(fill, 33, 513, 1100, 1);
+    tb_fill_scale(fill, 33 * 108, 550, 0);
+    place_uci(fill, 44, 40, 200, 0);
+    place_uci(fill, 46, 40, 200, 0);
+    tb_fill_scale(fill, 46 * 108, 200, 0);
+
+    // The RNTI count is ignored in a UCI job, so 0 and 15 are accepted
+    for (int pass = 0; pass < 2; pass++) begin
+      desc = new_uci_job(23 + pass, 2 + pass);
+      desc.rnti_count_override = pass ? 15 : 0;
+      add_codeword(desc, 0, 361, 1089);
+      add_codeword(desc, 11, 360, 1088);
+      add_codeword(desc, 22, 600, 1150);
+      add_codeword(desc, 33, 513, 1100);
+      add_codeword(desc, 44, 40, 200);
+      add_codeword(desc, 46, 40, 200);
+      add_codeword(desc, 0, 1706, 2000);
+      stage(desc);
+      send_fill(fill, desc.fill_tag, SLOT_UNITS);
+      post(fill, job);
+      reg_check(RegJobStatus, 32'((tb_job_pairs(job) - 1) << 8 | 1), 32'hFF07);
+      wait_records();
+    end
+    note($sformatf("%0d codewords with segments of two statuses", uci_split_status));
+    expect_min("codewords with a no-table and a decoded segment", uci_split_status, 6);
+    expect_min("no-table records", status_count[StatusNoTable], 10);
+  endtask
+
+  // Staging corners: codeword counts of 0 and 129, a codeword with one word written, words
+  // past the count, consumed words, a downlink job's words under a UCI doorbell, and a job
+  // of 128 codewords of two segments, 256 pairs
+  task automatic test_uci_staging();
+    int job;
+    int fill;
+    int small_fill;
+    job_desc desc;
+    uci_start(0);
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 361, 1089, 0);
+    place_uci(fill, 11, 40, 200, 0);
+
+    note("codeword counts 0 and 129");
+    desc = new_uci_job(25, 3);
+    for (int c = 0; c < 128; c++) add_codeword(desc, 0, 40, 200);
+    desc.count_override = 129;
+    stage(desc);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+    desc.count_override = 0;
+    stage(desc);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("a codeword with only its first word written");
+    desc = new_uci_job(25, 3);
+    add_codeword(desc, 11, 40, 200);
+    add_codeword(desc, 0, 361, 1089);
+    stage(desc, 1);
+    reg_write(RegCodeword + 16'h008, desc.codeword[2]);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+    reg_write(RegStaging + 16'h004, desc.header1());
+    reg_write(RegCodeword + 16'h000, desc.codeword[0]);
+    reg_write(RegCodeword + 16'h004, desc.codeword[1]);
+    reg_write(RegCodeword + 16'h00C, desc.codeword[3]);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("words past the count, then the same count again without them");
+    desc = new_uci_job(25, 3);
+    add_codeword(desc, 11, 40, 200);
+    add_codeword(desc, 0, 361, 1089);
+    add_codeword(desc, 0, 1706, 2000);
+    add_codeword(desc, 0, 5, 64);
+    desc.count_override = 2;
+    stage(desc);
+    send_fill(fill, desc.fill_tag, SLOT_UNITS);
+    post(fill, job);
+    reg_check(RegJobStatus, 32'((3 - 1) << 8 | 1), 32'hFF07);
+    wait_records();
+    desc.tag = next_tag++;
+    reg_write(RegStaging + 16'h000, desc.header0());
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("a downlink job's words under a UCI doorbell, then the downlink doorbell");
+    small_fill = new_fill(SLOT_UNITS, 4, 8);
+    place(small_fill, 0, frame(0, 40, 4, 0));
+    place_uci(small_fill, 8, 40, 200, 0);
+    desc = new_job(26, 2);
+    desc.size_word[0] = size_word(40);
+    desc.cand.push_back(cand_word(0, 4, 4'b0001));
+    stage(desc);
+    desc.uci = 1;
+    add_codeword(desc, 8, 40, 200);
+    reg_write(RegStaging + 16'h000, desc.header0());
+    reg_write(RegStaging + 16'h004, desc.header1());
+    reg_write(RegCodeword + 16'h000, desc.codeword[0]);
+    reg_write(RegCodeword + 16'h004, desc.codeword[1]);
+    send_fill(small_fill, desc.fill_tag, SLOT_UNITS);
+    post(small_fill, job);
+    wait_records();
+    desc.uci = 0;
+    desc.tag = next_tag++;
+    reg_write(RegStaging + 16'h000, desc.header0());
+    reg_write(RegStaging + 16'h004, desc.header1());
+    post(small_fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("128 codewords of two segments, 256 pairs");
+    desc = new_uci_job(27, 1);
+    for (int c = 0; c < 128; c++) begin
+      if (c == 0 || c == 64 || c == 127) add_codeword(desc, 0, 361, 1089);
+      else add_codeword(desc, 0, 1706, 2000);
+    end
+    stage(desc);
+    send_fill(fill, desc.fill_tag, SLOT_UNITS);
+    post(fill, job);
+    reg_check(RegJobStatus, 32'(255 << 8 | 1), 32'hFF07);
+    wait_records(400000);
+    expect_min("ok records", status_count[StatusOk], 5);
+    expect_min("invalid records", status_count[StatusInvalid], 125);
+  endtask
+
+  // Random UCI jobs among downlink jobs: shapes of the frame file at random units, invalid
+  // and misread codewords, list sizes, forced sets, deadlines and aborts, with ring sizes of
+  // 8 to 256 slots and backpressure everywhere
+  task automatic test_uci_random();
+    int jobs;
+    int fill;
+    int job;
+    int ring_sizes[4] = '{3, 4, 6, 8};
+    int log2_records;
+    job_desc desc;
+    if (!$value$plusargs("random_jobs=%d", jobs)) jobs = 8;
+    log2_records = ring_sizes[$urandom % 4];
+    uci_start($urandom % 4, 40'h04_0000_0000 + 40'(32 * ($urandom % 256)), log2_records,
+              ($urandom % 2) ? 0 : 1 + $urandom % (1 << log2_records));
+    u_mem.aw_stall = 40;
+    u_mem.w_stall = 40;
+    u_mem.b_delay_max = 20;
+    u_mem.b_error = 5;
+    axil_stall = 40;
+    stream_gap = 30;
+    host_delay = 8;
+    host_batch = $urandom % 4;
+    note($sformatf("ring of %0d slots, threshold %0d", 1 << ring_log2, ring_thresh));
+    for (int j = 0; j < jobs; j++) begin
+      int unit = 0;
+      fill = new_fill(SLOT_UNITS, 1 + $urandom % 4, 4 + $urandom % 28);
+      if ($urandom % 4 == 0) begin
+
+        // Downlink job of a few candidates on placed frames
+        int index = $urandom % tb_frame_count();
+        int level = tb_frame_level(index);
+        desc = new_job(100 + j, 1 + $urandom % 3, 1 + $urandom % 8, $urandom % 8);
+        void'(tb_fill_frame(fill, 0, index, 16));
+        desc.size_word[0] = size_word(tb_frame_a_len(index), tb_frame_pbch(index));
+        desc.size_word[1] = size_word(1 + $urandom % 140);
+        desc.cand.push_back(cand_word(0, level, 1 + $urandom % 3));
+        desc.cand.push_back(cand_word($urandom % SLOT_UNITS, 1 << ($urandom % 5), 2));
+      end else begin
+
+        // UCI job of shapes placed one after another, then invalid and misread codewords
+        desc = new_uci_job(100 + j, 1 + $urandom % 3);
+        for (int c = 0; c < 1 + $urandom % 6; c++) begin
+          int shape = $urandom % $size(UciShapeA);
+          if (unit + uci_units(UciShapeE[shape]) > int'(SLOT_UNITS)) break;
+          place_uci(fill, unit, UciShapeA[shape], UciShapeE[shape], $urandom % 2);
+          add_codeword(desc, unit, UciShapeA[shape], UciShapeE[shape]);
+          unit += uci_units(UciShapeE[shape]);
+        end
+        if ($urandom % 3 == 0) add_codeword(desc, $urandom % 256, $urandom % 2048, $urandom % 16384);
+        if ($urandom % 3 == 0)
+          add_codeword(desc, $urandom % 8, UciShapeA[$urandom % 17], UciShapeE[$urandom % 11]);
+      end
+      desc.force_set = ($urandom % 6 == 0);
+      desc.forced_set = $urandom % 16;
+      if ($urandom % 6 == 0) desc.deadline = 32'(200 + $urandom % 6000);
+      note($sformatf("job %0d: %s, %0d words, list code %0d, deadline %0d", j,
+                     desc.uci ? "UCI" : "downlink", desc.uci ? desc.codeword.size() / 2 :
+                     desc.cand.size(), desc.list_code, desc.deadline));
+      stage(desc);
+      if (j % 3 == 2) send_fill_background(fill, desc.fill_tag, SLOT_UNITS);
+      else send_fill(fill, desc.fill_tag, SLOT_UNITS);
+      post(fill, job);
+      if ($urandom % 6 == 0) begin
+        longint unsigned accepted;
+        idle_cycles($urandom % 3000);
+        abort_job(job, desc.tag, accepted);
+      end
+      while (stream_busy) @(posedge clk);
+    end
+    wait_records(1500000);
+  endtask
+
   task automatic run_uci_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -978,6 +1245,10 @@
       "uci_split": test_uci_split();
       "uci_commit_sweep": test_uci_commit_sweep();
       "uci_reset": test_uci_reset();
+      "uci_ring_eight": test_uci_ring_eight();
+      "uci_status": test_uci_status();
+      "uci_staging": test_uci_staging();
+      "uci_random": test_uci_random();
       default: found = 0;
     endcase
   endtask
