@@ -1061,6 +1061,154 @@
     expect_min("no-table records", status_count[StatusNoTable], 10);
   endtask
 
+  // A no-table segment beside one that an abort ends: the abort is swept across the decode
+  // of the other segment on one core, with the zeroed segment first and then second
+  int unsigned uci_ended_status[2];
+
+  task automatic test_uci_status_abort();
+    int job;
+    int fill;
+    longint unsigned accepted;
+    job_desc desc;
+    uci_start(-1);
+    fast_writes();
+    for (int s = 1; s < 16; s++) load_set(s, image_uniform4[s]);
+    for (int b = 1; b <= 15; b++) set_boundary(b, boundary_default[b-1]);
+    commit(16'hFFFE);
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 361, 1089, 0);
+    tb_fill_scale(fill, 0, 544, 0);
+    place_uci(fill, 11, 360, 1088, 0);
+    tb_fill_scale(fill, 11 * 108 + 544, 544, 0);
+    if (NUM_CORES > 1) begin
+      reg_write(RegCoreOnline, 32'h1);
+      poll(RegCoreStatus, 32'(((1 << NUM_CORES) - 2) << 8), 32'(((1 << NUM_CORES) - 2) << 8));
+    end
+    foreach (uci_ended_status[k]) uci_ended_status[k] = 0;
+    for (int order = 0; order < 2; order++) begin
+      for (int offset = 0; offset <= 1400; offset += 100) begin
+        desc = new_uci_job(35, 3);
+        add_codeword(desc, order ? 11 : 0, order ? 360 : 361, order ? 1088 : 1089);
+        stage(desc);
+        send_fill(fill, 35, SLOT_UNITS);
+        post(fill, job);
+        idle_cycles(offset);
+        abort_job(job, desc.tag, accepted);
+        wait_records(100000);
+        if (uci_last_status[0] == StatusNoTable || uci_last_status[1] == StatusNoTable) begin
+          if (uci_last_status[0] == StatusAborted || uci_last_status[1] == StatusAborted)
+            uci_ended_status[0]++;
+          if (uci_last_status[0] == StatusSkipped || uci_last_status[1] == StatusSkipped)
+            uci_ended_status[1]++;
+        end
+      end
+    end
+    if (NUM_CORES > 1) begin
+      reg_write(RegCoreOnline, 32'((1 << NUM_CORES) - 1));
+      poll(RegCoreStatus, 32'hF00, 32'h0);
+    end
+    note($sformatf("no-table beside aborted %0d times, beside skipped %0d times",
+                   uci_ended_status[0], uci_ended_status[1]));
+    expect_min("codewords with a no-table and an aborted segment", uci_ended_status[0], 2);
+  endtask
+
+  // RING_STALL followed in every cycle through irq_o, with RING_STALL the only enabled cause.
+  // It must not stay high for 24 cycles while the ring has room for the next record, which
+  // allows for the RING_RD write in flight, and the records must still all be written.
+  bit uci_level_watch = 0;
+  int unsigned uci_level_sizes[$];
+  int unsigned uci_level_issue = 0;
+  int unsigned uci_level_record = 0;
+  int unsigned uci_level_partial = 0;
+  int unsigned uci_level_high = 0;
+  int unsigned uci_level_cycles = 0;
+
+  always @(posedge clk) begin
+    if (uci_level_watch && rst_n) begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        automatic int unsigned slots = (int'(m_axi_awlen) + 1) / 2;
+        uci_level_issue += slots;
+        uci_level_partial += slots;
+        while (uci_level_record < uci_level_sizes.size()
+               && uci_level_partial >= uci_level_sizes[uci_level_record]) begin
+          uci_level_partial -= uci_level_sizes[uci_level_record];
+          uci_level_record++;
+        end
+      end
+      if (irq_o) uci_level_cycles++;
+      if (irq_o && uci_level_partial == 0 && uci_level_record < uci_level_sizes.size()
+          && uci_level_issue - u_mem.host_read_index + uci_level_sizes[uci_level_record]
+             <= (1 << ring_log2))
+        uci_level_high++;
+      else uci_level_high = 0;
+      if (uci_level_high == 24)
+        fail($sformatf("RING_STALL high for 24 cycles with %0d slots issued, %0d read and the next record of %0d slots fitting a ring of %0d",
+                       uci_level_issue, u_mem.host_read_index, uci_level_sizes[uci_level_record],
+                       1 << ring_log2));
+    end
+  end
+
+  task automatic test_uci_stall_level();
+    int job;
+    int fill;
+    int unsigned total = 0;
+    longint unsigned start;
+    logic [31:0] data;
+    job_desc desc;
+    uci_start(0, UciRingBase, 4);
+    reg_write(RegIrqEnable, 32'(1 << IrqRingStall));
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 600, 1150, 0);
+    place_uci(fill, 11, 257, 576, 0);
+    place_uci(fill, 17, 40, 200, 0);
+    place_uci(fill, 19, 12, 64, 0);
+
+    // Records of 4, 3, 8, 2, 1, 6, 3, 8, 4 and 2 slots, twice
+    desc = new_uci_job(36, 2);
+    for (int round = 0; round < 2; round++) begin
+      add_codeword(desc, 0, 600, 1150);
+      add_codeword(desc, 11, 257, 576);
+      add_codeword(desc, 0, 1706, 2000);
+      add_codeword(desc, 17, 40, 200);
+      add_codeword(desc, 0, 5, 64);
+      add_codeword(desc, 0, 1100, 100);
+      add_codeword(desc, 11, 257, 576);
+      add_codeword(desc, 0, 1500, 100);
+      add_codeword(desc, 0, 600, 1150);
+      add_codeword(desc, 19, 12, 64);
+    end
+    uci_level_sizes.delete();
+    for (int c = 0; c < desc.codeword.size() / 2; c++) begin
+      uci_level_sizes.push_back(tb_uci_slots_of_a(int'(desc.codeword[2*c+1][10:0])));
+      total += uci_level_sizes[c];
+    end
+    uci_level_issue = 0;
+    uci_level_record = 0;
+    uci_level_partial = 0;
+    uci_level_high = 0;
+    uci_level_cycles = 0;
+    stall_services = 0;
+    uci_level_watch = 1;
+    run_job(desc, fill, SLOT_UNITS, job);
+
+    // The last records fit without a stall, so the host is called once more by the test
+    start = cycle;
+    do begin
+      idle_cycles(32);
+      reg_read(RegRingWr, data);
+    end while (data[15:0] != 16'(total) && cycle - start < 300000);
+    if (data[15:0] != 16'(total))
+      fail($sformatf("RING_WR stopped at %0d of %0d slots", data[15:0], total));
+    while (host_active) @(posedge clk);
+    host_enable = 0;
+    host_drain();
+    wait_records();
+    uci_level_watch = 0;
+    note($sformatf("%0d slots, %0d host services on RING_STALL, irq_o high %0d cycles", total,
+                   stall_services, uci_level_cycles));
+    expect_min("host services on RING_STALL", stall_services, 3);
+  endtask
+
   // Staging corners: codeword counts of 0 and 129, a codeword with one word written, words
   // past the count, consumed words, a downlink job's words under a UCI doorbell, and a job
   // of 128 codewords of two segments, 256 pairs
@@ -1153,7 +1301,27 @@
     post(fill, job);
     reg_check(RegJobStatus, 32'(255 << 8 | 1), 32'hFF07);
     wait_records(400000);
-    expect_min("ok records", status_count[StatusOk], 5);
+
+    note("a codeword write refused by the full queue, then the next doorbell");
+    for (int j = 0; j < 4; j++) begin
+      desc = new_uci_job(30 + j, 2);
+      add_codeword(desc, 11, 40, 200);
+      stage(desc);
+      post(fill, job);
+    end
+    reg_write(RegCodeword + 16'h000, uci_cw0(11, 200), SlvErr);
+    for (int j = 0; j < 4; j++) send_fill(fill, 30 + j, SLOT_UNITS);
+    wait_records();
+    desc = new_uci_job(34, 2);
+    add_codeword(desc, 11, 40, 200);
+    stage(desc);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'h6, 32'h7);
+    stage(desc);
+    send_fill(fill, 34, SLOT_UNITS);
+    post(fill, job);
+    wait_records();
+    expect_min("ok records", status_count[StatusOk], 10);
     expect_min("invalid records", status_count[StatusInvalid], 125);
   endtask
 
@@ -1249,6 +1417,8 @@
       "uci_status": test_uci_status();
       "uci_staging": test_uci_staging();
       "uci_random": test_uci_random();
+      "uci_status_abort": test_uci_status_abort();
+      "uci_stall_level": test_uci_stall_level();
       default: found = 0;
     endcase
   endtask
