@@ -15,6 +15,9 @@
   // Results of the UCI records checked, for the sweeps
   int unsigned uci_mixed = 0;
   int unsigned uci_split_status = 0;
+
+  // Cycles from a job's doorbell to its expiry, for the jobs whose expiry a test knows
+  longint unsigned uci_expiry[int];
   int uci_last_codeword = -1;
   int uci_last_status[2];
   int uci_last_generation[2];
@@ -166,12 +169,22 @@
           fail($sformatf("segment %0d decoded with a cycle count of 0", r));
           mismatches++;
         end
+        if (uci_expiry.exists(entry.job) && cycles[r] > uci_expiry[entry.job]) begin
+          fail($sformatf("segment %0d decoded for %0d cycles, more than the %0d from the doorbell to the expiry",
+                         r, cycles[r], uci_expiry[entry.job]));
+          mismatches++;
+        end
         cycles_sum += cycles[r];
         cycles_decodes++;
         if (cycles[r] > int'(cycles_max)) cycles_max = cycles[r];
       end else if (r < segments && want_status == StatusAborted) begin
         if (cycles[r] > int'(UciMaxCycles)) begin
           fail($sformatf("aborted segment %0d with a cycle count of %0d", r, cycles[r]));
+          mismatches++;
+        end
+        if (uci_expiry.exists(entry.job) && cycles[r] > uci_expiry[entry.job] + 32) begin
+          fail($sformatf("aborted segment %0d with %0d cycles, more than 32 past the %0d from the doorbell to the expiry",
+                         r, cycles[r], uci_expiry[entry.job]));
           mismatches++;
         end
       end else if (cycles[r] != 0) begin
@@ -238,6 +251,7 @@
     start_block(tables, base, log2_slots, thresh);
     reg_write(RegIrqEnable, 32'(1 << IrqJobDone | 1 << IrqRingThresh | 1 << IrqRingStall));
     uci_mixed = 0;
+    uci_expiry.delete();
   endtask
 
   // Fill a job with codewords of the frame file from shape index next on, as many as fit;
@@ -442,6 +456,7 @@
     int job;
     int fill;
     longint unsigned accepted;
+    longint unsigned doorbell;
     job_desc desc;
     uci_start(0);
     fast_writes();
@@ -466,9 +481,12 @@
         stage(desc);
         send_fill(fill, 6, SLOT_UNITS);
         post(fill, job);
+        doorbell = aw_cycle > w_cycle ? aw_cycle : w_cycle;
+        if (pass == 1) uci_expiry[job] = offset + 40;
         if (pass == 0) begin
           idle_cycles(offset);
           abort_job(job, desc.tag, accepted);
+          uci_expiry[job] = accepted - doorbell + 2;
         end
         wait_records(100000);
       end
@@ -1069,6 +1087,7 @@
     int job;
     int fill;
     longint unsigned accepted;
+    longint unsigned doorbell;
     job_desc desc;
     uci_start(-1);
     fast_writes();
@@ -1092,8 +1111,10 @@
         stage(desc);
         send_fill(fill, 35, SLOT_UNITS);
         post(fill, job);
+        doorbell = aw_cycle > w_cycle ? aw_cycle : w_cycle;
         idle_cycles(offset);
         abort_job(job, desc.tag, accepted);
+        uci_expiry[job] = accepted - doorbell + 2;
         wait_records(100000);
         if (uci_last_status[0] == StatusNoTable || uci_last_status[1] == StatusNoTable) begin
           if (uci_last_status[0] == StatusAborted || uci_last_status[1] == StatusAborted)
