@@ -976,6 +976,11 @@ module cb_top_tb #(
   int unsigned stall_services = 0;
   bit host_active = 0;
 
+  // Pass the host's read index to the memory model, which counts slots past the 16-bit wrap
+  function automatic void mem_read_index(logic [15:0] index);
+    u_mem.host_read_index += int'(16'(index - 16'(u_mem.host_read_index)));
+  endfunction
+
   task automatic host_drain();
     logic [31:0] wr;
     logic [255:0] record;
@@ -1012,7 +1017,7 @@ module cb_top_tb #(
         host_rd += 16'(slots);
         done++;
         if (host_batch != 0 && done % host_batch == 0 && host_rd != wr[15:0]) begin
-          u_mem.host_read_index = host_rd;
+          mem_read_index(host_rd);
           reg_write(RegRingRd, 32'(host_rd));
         end
         continue;
@@ -1025,12 +1030,12 @@ module cb_top_tb #(
       host_rd++;
       done++;
       if (host_batch != 0 && done % host_batch == 0 && host_rd != wr[15:0]) begin
-        u_mem.host_read_index = host_rd;
+        mem_read_index(host_rd);
         reg_write(RegRingRd, 32'(host_rd));
       end
     end
     if (epoch != my_epoch) return;
-    u_mem.host_read_index = host_rd;
+    mem_read_index(host_rd);
     reg_write(RegRingRd, 32'(host_rd));
   endtask
 

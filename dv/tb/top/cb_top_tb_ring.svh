@@ -162,7 +162,7 @@
       check_record(record, host_rd);
       host_rd++;
     end
-    u_mem.host_read_index = host_rd;
+    mem_read_index(host_rd);
     reg_write(RegRingRd, 32'(host_rd));
   endtask
 

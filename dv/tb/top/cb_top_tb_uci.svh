@@ -1230,6 +1230,38 @@
     expect_min("host services on RING_STALL", stall_services, 3);
   endtask
 
+  // RING_WR, RING_RD and the issue index past their 16-bit wrap: 65 jobs of 128 invalid
+  // 8-slot records, offset by a 3-slot record so that an 8-slot record straddles slot 65,536
+  // and the ring end, with decoded records after it
+  task automatic test_uci_index_wrap();
+    int job;
+    int fill;
+    int unsigned total = 0;
+    job_desc desc;
+    uci_start(0, UciRingBase, 8, 128);
+    fast_writes();
+    stream_gap = 0;
+    fill = new_fill(11, 4, 8);
+    place_uci(fill, 0, 600, 1150, 0);
+    for (int j = 0; j < 65; j++) begin
+      desc = new_uci_job(1 + j % 200, 3);
+      for (int c = 0; c < 128; c++) begin
+        if (j == 0 && c == 0) add_codeword(desc, 0, 257, 576);
+        else if (j == 64 && (c == 1 || c == 2)) add_codeword(desc, 0, 600, 1150);
+        else add_codeword(desc, 0, 1706, 64);
+        total += tb_uci_slots_of_a(int'(desc.codeword[2*c+1][10:0]));
+      end
+      if (j % 8 == 0) note($sformatf("job %0d, %0d slots posted", j, total));
+
+      // Stage only while the queue has room, because a staging write to a full queue is refused
+      poll(RegStatus, 32'h80, 32'h0);
+      run_job(desc, fill, 11, job);
+    end
+    wait_records(1000000);
+    note($sformatf("%0d slots in all, RING_WR at %0d", total, host_rd));
+    if (total <= 65536) fail($sformatf("only %0d slots, short of the 16-bit wrap", total));
+  endtask
+
   // Staging corners: codeword counts of 0 and 129, a codeword with one word written, words
   // past the count, consumed words, a downlink job's words under a UCI doorbell, and a job
   // of 128 codewords of two segments, 256 pairs
@@ -1440,6 +1472,7 @@
       "uci_random": test_uci_random();
       "uci_status_abort": test_uci_status_abort();
       "uci_stall_level": test_uci_stall_level();
+      "uci_index_wrap": test_uci_index_wrap();
       default: found = 0;
     endcase
   endtask
