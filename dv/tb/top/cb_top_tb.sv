@@ -739,6 +739,16 @@ module cb_top_tb #(
   } expect_t;
 
   expect_t expected[$];
+
+  // Slot count, kind and job of every posted record in write order, for the burst monitor
+  int unsigned burst_record_slots[$];
+  bit burst_record_uci[$];
+  int burst_record_job[$];
+  bit burst_watch = 0;
+  int unsigned burst_next = 0;
+  int unsigned burst_partial = 0;
+  int unsigned bursts_checked = 0;
+
   int unsigned records_checked = 0;
   int unsigned status_count[8];
   int unsigned jobs_accepted = 0;
@@ -946,10 +956,14 @@ module cb_top_tb #(
     pairs = tb_staging_codewords() >= 0 ? tb_staging_codewords() : tb_staging_pairs();
     gen_low = tb_tbl_generation();
     job = tb_job_post(fill);
-    for (int p = 0; p < pairs; p++)
+    for (int p = 0; p < pairs; p++) begin
       expected.push_back('{job: job, pair: p, tag: tb_job_tag(job), gen_low: gen_low,
                            gen_exact: gen_exact && gen_exact_default,
                            may_end: staged_deadline != 0});
+      burst_record_uci.push_back(tb_staging_codewords() >= 0);
+      burst_record_slots.push_back(tb_staging_codewords() >= 0 ? tb_uci_slots(job, p) : 1);
+      burst_record_job.push_back(job);
+    end
     axil_write(RegDoorbell, $urandom, 4'hF, resp);
     if (resp == Aborted) return;
     if (resp != expected_resp)
@@ -958,7 +972,12 @@ module cb_top_tb #(
       jobs_accepted++;
       records_posted += pairs;
     end else begin
-      for (int p = 0; p < pairs; p++) void'(expected.pop_back());
+      for (int p = 0; p < pairs; p++) begin
+        void'(expected.pop_back());
+        void'(burst_record_uci.pop_back());
+        void'(burst_record_slots.pop_back());
+        void'(burst_record_job.pop_back());
+      end
       job = -1;
     end
   endtask
@@ -1243,6 +1262,7 @@ module cb_top_tb #(
   // Resets
   task automatic reset_all(input int unsigned cycles = 5);
     epoch++;
+    burst_watch = 0;
     @(negedge clk);
     rst_n = 1'b0;
     peer_rst_n = 1'b0;
@@ -1281,6 +1301,11 @@ module cb_top_tb #(
 
   function automatic void scoreboard_reset();
     staged_deadline = '0;
+    burst_record_uci.delete();
+    burst_record_slots.delete();
+    burst_record_job.delete();
+    burst_next = 0;
+    burst_partial = 0;
     skipped_job = -1;
     ended_records = 0;
     records_posted = 0;

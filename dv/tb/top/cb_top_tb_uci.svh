@@ -24,6 +24,46 @@
   int uci_last_set[2];
   int uci_last_segments = 0;
 
+  // Every write burst against the posted records: a UCI record in bursts of its own, split
+  // only at the ring end or a 4 KB boundary, and downlink records of one job together
+  always @(posedge clk) begin
+    if (burst_watch && rst_n && m_axi_awvalid && m_axi_awready) begin
+      automatic int unsigned slots = (int'(m_axi_awlen) + 1) / 2;
+      automatic longint unsigned burst_end = longint'(m_axi_awaddr) + 32 * longint'(slots);
+      automatic bit at_edge = burst_end % 4096 == 0
+                              || burst_end == longint'(ring_base) + 32 * (longint'(1) << ring_log2);
+      bursts_checked++;
+      if (burst_next >= burst_record_slots.size()) begin
+        fail($sformatf("write burst of %0d slots at %h with no record left to write", slots,
+                       m_axi_awaddr));
+      end else if (burst_record_uci[burst_next]) begin
+        automatic int unsigned remaining = burst_record_slots[burst_next] - burst_partial;
+        if (slots > remaining)
+          fail($sformatf("write burst of %0d slots at %h runs past the UCI record of job %0d, which has %0d slots left",
+                         slots, m_axi_awaddr, burst_record_job[burst_next], remaining));
+        else if (slots < remaining && !at_edge)
+          fail($sformatf("UCI record of job %0d split after %0d of %0d slots at %h, neither the ring end nor a 4 KB boundary",
+                         burst_record_job[burst_next], burst_partial + slots,
+                         burst_record_slots[burst_next], burst_end));
+        burst_partial += slots;
+        if (burst_partial >= burst_record_slots[burst_next]) begin
+          burst_next++;
+          burst_partial = 0;
+        end
+      end else begin
+        for (int i = 0; i < int'(slots); i++) begin
+          if (burst_next + i >= burst_record_slots.size() || burst_record_uci[burst_next+i]
+              || burst_record_job[burst_next+i] != burst_record_job[burst_next]) begin
+            fail($sformatf("write burst of %0d slots at %h holds more than the downlink records of job %0d",
+                           slots, m_axi_awaddr, burst_record_job[burst_next]));
+            break;
+          end
+        end
+        burst_next += slots;
+      end
+    end
+  end
+
   function automatic int uci_slots_of(expect_t entry);
     return tb_uci_slots(entry.job, entry.pair);
   endfunction
@@ -252,6 +292,7 @@
     reg_write(RegIrqEnable, 32'(1 << IrqJobDone | 1 << IrqRingThresh | 1 << IrqRingStall));
     uci_mixed = 0;
     uci_expiry.delete();
+    burst_watch = 1;
   endtask
 
   // Fill a job with codewords of the frame file from shape index next on, as many as fit;
