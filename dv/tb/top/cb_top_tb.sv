@@ -1306,6 +1306,7 @@ module cb_top_tb #(
     burst_record_job.delete();
     burst_next = 0;
     burst_partial = 0;
+    bursts_checked = 0;
     skipped_job = -1;
     ended_records = 0;
     records_posted = 0;

@@ -1067,6 +1067,8 @@
       expect_min("host services on RING_STALL", stall_services, 1);
     end
     reg_check(RegRingWr, 32'(position), 32'hFFFF);
+    note($sformatf("%0d write bursts checked against the records", bursts_checked));
+    expect_min("write bursts checked", bursts_checked, 24);
     expect_min("ok records", status_count[StatusOk], 6);
     expect_min("invalid records", status_count[StatusInvalid], 14);
   endtask
