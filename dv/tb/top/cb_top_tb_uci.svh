@@ -1475,7 +1475,7 @@
       end
       desc.force_set = ($urandom % 6 == 0);
       desc.forced_set = $urandom % 16;
-      if ($urandom % 6 == 0) desc.deadline = 32'(200 + $urandom % 6000);
+      if ($urandom % 5 == 0) desc.deadline = 32'(100 + $urandom % 3000);
       note($sformatf("job %0d: %s, %0d words, list code %0d, deadline %0d", j,
                      desc.uci ? "UCI" : "downlink", desc.uci ? desc.codeword.size() / 2 :
                      desc.cand.size(), desc.list_code, desc.deadline));
@@ -1483,9 +1483,9 @@
       if (j % 3 == 2) send_fill_background(fill, desc.fill_tag, SLOT_UNITS);
       else send_fill(fill, desc.fill_tag, SLOT_UNITS);
       post(fill, job);
-      if ($urandom % 6 == 0) begin
+      if ($urandom % 4 == 0) begin
         longint unsigned accepted;
-        idle_cycles($urandom % 3000);
+        idle_cycles($urandom % 1500);
         abort_job(job, desc.tag, accepted);
       end
       while (stream_busy) @(posedge clk);
