@@ -790,6 +790,8 @@
   end
 
   bit uci_watching = 0;
+  bit uci_watch_jobs = 0;
+  int unsigned uci_job_ends[$];
 
   task automatic uci_ring_wr_watch();
     logic [31:0] data;
@@ -801,7 +803,7 @@
       int unsigned low;
       int unsigned high;
       low = uci_complete_history[(cycle + 64 - 8) % 64];
-      axil_read(RegRingWr, data, resp);
+      axil_read(uci_watch_jobs ? RegJobsDone : RegRingWr, data, resp);
       high = uci_complete;
 
       // Let a waiting host take the register port before the next read
@@ -809,6 +811,23 @@
       #1;
       if (resp != Okay) continue;
       reads++;
+
+      // JOBS_DONE against the jobs whose last burst was answered
+      if (uci_watch_jobs) begin
+        int unsigned ended_high = 0;
+        int unsigned ended_low = 0;
+        foreach (uci_job_ends[j]) begin
+          if (uci_job_ends[j] <= high) ended_high++;
+          if (uci_job_ends[j] <= low) ended_low++;
+        end
+        if (int'(data[15:0]) > ended_high)
+          fail($sformatf("JOBS_DONE %0d ahead of the %0d jobs whose last responses arrived",
+                         data[15:0], ended_high));
+        if (int'(data[15:0]) < ended_low)
+          fail($sformatf("JOBS_DONE %0d behind the %0d jobs answered 8 cycles before",
+                         data[15:0], ended_low));
+        continue;
+      end
       unwrapped = (last & ~32'hFFFF) | int'(data[15:0]);
       if (unwrapped < last) unwrapped += 32'h10000;
       if (unwrapped < last) fail($sformatf("RING_WR went back from %0d to %0d", last, unwrapped));
@@ -823,7 +842,7 @@
                        unwrapped, low));
       last = unwrapped;
     end
-    note($sformatf("RING_WR read %0d times", reads));
+    note($sformatf("%s read %0d times", uci_watch_jobs ? "JOBS_DONE" : "RING_WR", reads));
   endtask
 
   // Append invalid codewords until the next record would start slots before target
@@ -870,14 +889,16 @@
       position += 4;
     end
 
-    // Mark where each record starts and ends
+    // Mark where each record and each job starts and ends
     position = 0;
+    uci_job_ends.delete();
     foreach (descs[j]) begin
       for (int c = 0; c < descs[j].codeword.size() / 2; c++) begin
         uci_starts[position] = 1;
         position += tb_uci_slots_of_a(int'(descs[j].codeword[2*c+1][10:0]));
         uci_ends[position] = 1;
       end
+      uci_job_ends.push_back(position);
     end
     note($sformatf("6 UCI jobs, %0d slots", position));
     uci_hold_cycles = 300;
@@ -900,6 +921,14 @@
                    uci_held));
     expect_min("bursts that continue a record", uci_continuations, 6);
     expect_min("ok records", status_count[StatusOk], 6);
+  endtask
+
+  // The split test with JOBS_DONE read back to back in place of RING_WR: it must count a job
+  // only once the response of the last burst of its last record has arrived
+  task automatic test_uci_split_jobs();
+    uci_watch_jobs = 1;
+    test_uci_split();
+    uci_watch_jobs = 0;
   endtask
 
   function automatic int tb_uci_slots_of_a(int a);
@@ -1507,6 +1536,7 @@
       "uci_ring_stall": test_uci_ring_stall();
       "uci_ring_refuse": test_uci_ring_refuse();
       "uci_split": test_uci_split();
+      "uci_split_jobs": test_uci_split_jobs();
       "uci_commit_sweep": test_uci_commit_sweep();
       "uci_reset": test_uci_reset();
       "uci_ring_eight": test_uci_ring_eight();
