@@ -25,6 +25,10 @@ TOP_TESTS_LONG := throughput16,random
 # UCI jobs, a CI set of their own on each build
 TOP_TESTS_UCI := uci_alone,uci_forced,uci_mix,uci_segments,uci_sets,uci_invalid,uci_abort,uci_abort_backpressure,uci_ring_stall,uci_ring_refuse,uci_split,uci_commit_sweep,uci_reset
 
+# UCI tests run so far in the simulator only, kept out of the CI sets until they have run
+# under Verilator
+TOP_TESTS_UCI_NEW := uci_ring_eight,uci_status,uci_status_abort,uci_staging,uci_stall_level,uci_split_jobs,uci_random,uci_index_wrap
+
 # Every abort, deadline, owed-fill, drain and refusal test, one simulation each so that a hang
 # stops only its own test
 TOP_TESTS_ABORT := regs_abort,abort_queued,abort_active,abort_backpressure,owed,tag_reuse,refusal_order,drain,drain_abort,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall
@@ -38,7 +42,7 @@ TESTS += top-cov-a top-cov-b top-cov-large top-cov-uci top-cov-ucilarge
 .PHONY: top-large-test top-large-throughput top-verilator coverage top-cov-a top-cov-b top-cov-large
 .PHONY: top-cov-uci top-cov-ucilarge
 .PHONY: top-abort-test top-large-abort-test top-planted top-planted-run
-.PHONY: top-uci top-uci-small top-uci-large top-uci-frames
+.PHONY: top-uci top-uci-small top-uci-large top-uci-frames top-uci-new
 
 # Table images come from the table generator, written once into the build folder
 $(TOP_TB_IMAGES)/boundaries.txt: tables/gen_tables.py tables/image.py tables/termination.txt
@@ -115,6 +119,10 @@ top-uci-large: top-images
 	$(call top_uci_each,large,$(TOP_UCI_TESTS))
 
 top-uci: top-uci-small top-uci-large
+
+top-uci-new: top-images
+	$(call top_uci_each,small,$(TOP_TESTS_UCI_NEW))
+	$(call top_uci_each,large,$(TOP_TESTS_UCI_NEW))
 
 # Rewrite the committed UCI codewords and the reliability reference (not part of a normal run)
 top-uci-frames:
