@@ -20,11 +20,56 @@
   int uci_log_job[$];
   int uci_log_status[$];
   int uci_log_cycles[$];
+
+  int unsigned uci_split_status = 0;
+
+  // Cycles from a job's doorbell to its expiry, for the jobs whose expiry a test knows
+  longint unsigned uci_expiry[int];
   int uci_last_codeword = -1;
   int uci_last_status[2];
   int uci_last_generation[2];
   int uci_last_set[2];
   int uci_last_segments = 0;
+
+  // Every write burst against the posted records: a UCI record in bursts of its own, split
+  // only at the ring end or a 4 KB boundary, and downlink records of one job together
+  always @(posedge clk) begin
+    if (burst_watch && rst_n && m_axi_awvalid && m_axi_awready) begin
+      automatic int unsigned slots = (int'(m_axi_awlen) + 1) / 2;
+      automatic longint unsigned burst_end = longint'(m_axi_awaddr) + 32 * longint'(slots);
+      automatic bit at_edge = burst_end % 4096 == 0
+                              || burst_end == longint'(ring_base) + 32 * (longint'(1) << ring_log2);
+      bursts_checked++;
+      if (burst_next >= burst_record_slots.size()) begin
+        fail($sformatf("write burst of %0d slots at %h with no record left to write", slots,
+                       m_axi_awaddr));
+      end else if (burst_record_uci[burst_next]) begin
+        automatic int unsigned remaining = burst_record_slots[burst_next] - burst_partial;
+        if (slots > remaining)
+          fail($sformatf("write burst of %0d slots at %h runs past the UCI record of job %0d, which has %0d slots left",
+                         slots, m_axi_awaddr, burst_record_job[burst_next], remaining));
+        else if (slots < remaining && !at_edge)
+          fail($sformatf("UCI record of job %0d split after %0d of %0d slots at %h, neither the ring end nor a 4 KB boundary",
+                         burst_record_job[burst_next], burst_partial + slots,
+                         burst_record_slots[burst_next], burst_end));
+        burst_partial += slots;
+        if (burst_partial >= burst_record_slots[burst_next]) begin
+          burst_next++;
+          burst_partial = 0;
+        end
+      end else begin
+        for (int i = 0; i < int'(slots); i++) begin
+          if (burst_next + i >= burst_record_slots.size() || burst_record_uci[burst_next+i]
+              || burst_record_job[burst_next+i] != burst_record_job[burst_next]) begin
+            fail($sformatf("write burst of %0d slots at %h holds more than the downlink records of job %0d",
+                           slots, m_axi_awaddr, burst_record_job[burst_next]));
+            break;
+          end
+        end
+        burst_next += slots;
+      end
+    end
+  end
 
   function automatic int uci_slots_of(expect_t entry);
     return tb_uci_slots(entry.job, entry.pair);
@@ -227,12 +272,22 @@
           fail($sformatf("segment %0d decoded with a cycle count of 0", r));
           mismatches++;
         end
+        if (uci_expiry.exists(entry.job) && cycles[r] > uci_expiry[entry.job]) begin
+          fail($sformatf("segment %0d decoded for %0d cycles, more than the %0d from the doorbell to the expiry",
+                         r, cycles[r], uci_expiry[entry.job]));
+          mismatches++;
+        end
         cycles_sum += cycles[r];
         cycles_decodes++;
         if (cycles[r] > int'(cycles_max)) cycles_max = cycles[r];
       end else if (r < segments && want_status == StatusAborted) begin
         if (cycles[r] > int'(UciMaxCycles)) begin
           fail($sformatf("aborted segment %0d with a cycle count of %0d", r, cycles[r]));
+          mismatches++;
+        end
+        if (uci_expiry.exists(entry.job) && cycles[r] > uci_expiry[entry.job] + 32) begin
+          fail($sformatf("aborted segment %0d with %0d cycles, more than 32 past the %0d from the doorbell to the expiry",
+                         r, cycles[r], uci_expiry[entry.job]));
           mismatches++;
         end
       end else if (cycles[r] != 0) begin
@@ -278,6 +333,9 @@
     end
     if (any_skipped) skipped_job = entry.job;
     if (any_ended && any_decoded) uci_mixed++;
+    if (segments == 2 && (uci_seg_field(want, 0, 0, 4) == StatusNoTable)
+        != (uci_seg_field(want, 1, 0, 4) == StatusNoTable) && !any_ended)
+      uci_split_status++;
 
     if (mismatches != 0)
       fail($sformatf("UCI record at slot %0d (job %0d tag %h codeword %0d, A %0d, model %s, segments %s/%s at generations %0d/%0d) differs",
@@ -304,6 +362,8 @@
     uci_log_job.delete();
     uci_log_status.delete();
     uci_log_cycles.delete();
+    uci_expiry.delete();
+    burst_watch = 1;
   endtask
 
   // Fill a job with codewords of the frame file from shape index next on, as many as fit;
@@ -527,6 +587,7 @@
     int job;
     int fill;
     longint unsigned accepted;
+    longint unsigned doorbell;
     job_desc desc;
     uci_start(0);
     fast_writes();
@@ -551,9 +612,12 @@
         stage(desc);
         send_fill(fill, 6, SLOT_UNITS);
         post(fill, job);
+        doorbell = aw_cycle > w_cycle ? aw_cycle : w_cycle;
+        if (pass == 1) uci_expiry[job] = offset + 40;
         if (pass == 0) begin
           idle_cycles(offset);
           abort_job(job, desc.tag, accepted);
+          uci_expiry[job] = accepted - doorbell + 2;
         end
         uci_log_job.delete();
         uci_log_status.delete();
@@ -841,6 +905,8 @@
   end
 
   bit uci_watching = 0;
+  bit uci_watch_jobs = 0;
+  int unsigned uci_job_ends[$];
 
   task automatic uci_ring_wr_watch();
     logic [31:0] data;
@@ -852,7 +918,7 @@
       int unsigned low;
       int unsigned high;
       low = uci_complete_history[(cycle + 64 - 8) % 64];
-      axil_read(RegRingWr, data, resp);
+      axil_read(uci_watch_jobs ? RegJobsDone : RegRingWr, data, resp);
       high = uci_complete;
 
       // Let a waiting host take the register port before the next read
@@ -860,6 +926,23 @@
       #1;
       if (resp != Okay) continue;
       reads++;
+
+      // JOBS_DONE against the jobs whose last burst was answered
+      if (uci_watch_jobs) begin
+        int unsigned ended_high = 0;
+        int unsigned ended_low = 0;
+        foreach (uci_job_ends[j]) begin
+          if (uci_job_ends[j] <= high) ended_high++;
+          if (uci_job_ends[j] <= low) ended_low++;
+        end
+        if (int'(data[15:0]) > ended_high)
+          fail($sformatf("JOBS_DONE %0d ahead of the %0d jobs whose last responses arrived",
+                         data[15:0], ended_high));
+        if (int'(data[15:0]) < ended_low)
+          fail($sformatf("JOBS_DONE %0d behind the %0d jobs answered 8 cycles before",
+                         data[15:0], ended_low));
+        continue;
+      end
       unwrapped = (last & ~32'hFFFF) | int'(data[15:0]);
       if (unwrapped < last) unwrapped += 32'h10000;
       if (unwrapped < last) fail($sformatf("RING_WR went back from %0d to %0d", last, unwrapped));
@@ -874,7 +957,7 @@
                        unwrapped, low));
       last = unwrapped;
     end
-    note($sformatf("RING_WR read %0d times", reads));
+    note($sformatf("%s read %0d times", uci_watch_jobs ? "JOBS_DONE" : "RING_WR", reads));
   endtask
 
 `ifndef CB_NETLIST_NUM_CORES
@@ -960,14 +1043,16 @@
       position += 4;
     end
 
-    // Mark where each record starts and ends
+    // Mark where each record and each job starts and ends
     position = 0;
+    uci_job_ends.delete();
     foreach (descs[j]) begin
       for (int c = 0; c < descs[j].codeword.size() / 2; c++) begin
         uci_starts[position] = 1;
         position += tb_uci_slots_of_a(int'(descs[j].codeword[2*c+1][10:0]));
         uci_ends[position] = 1;
       end
+      uci_job_ends.push_back(position);
     end
     note($sformatf("6 UCI jobs, %0d slots", position));
     uci_hold_cycles = 300;
@@ -995,6 +1080,14 @@
 `endif
     expect_min("bursts that continue a record", uci_continuations, 6);
     expect_min("ok records", status_count[StatusOk], 6);
+  endtask
+
+  // The split test with JOBS_DONE read back to back in place of RING_WR: it must count a job
+  // only once the response of the last burst of its last record has arrived
+  task automatic test_uci_split_jobs();
+    uci_watch_jobs = 1;
+    test_uci_split();
+    uci_watch_jobs = 0;
   endtask
 
   function automatic int tb_uci_slots_of_a(int a);
@@ -1148,6 +1241,474 @@
     expect_min("ok records after reset", status_count[StatusOk], 1);
   endtask
 
+  // Records of 1 to 8 slots through the smallest ring that takes UCI jobs, 8 slots with a
+  // 4 KB boundary at slot 4, so that an 8-slot record needs the whole ring and most records
+  // are split at the ring end, at the boundary or at both
+  localparam logic [39:0] UciEightBase = 40'h03_0000_1000 - 40'd128;
+
+  task automatic test_uci_ring_eight();
+    int job;
+    int fill;
+    int position = 0;
+    job_desc desc;
+    uci_start(0, UciEightBase, 3);
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 600, 1150, 0);
+    place_uci(fill, 11, 12, 64, 0);
+    place_uci(fill, 12, 257, 576, 0);
+    place_uci(fill, 18, 40, 200, 0);
+
+    // Slot counts 8, 4, 2, 6, 3, 1, 8, 2, 5, 7, 1 and 8 from slot 0 on
+    for (int pass = 0; pass < 2; pass++) begin
+      desc = new_uci_job(21 + pass, 3 - pass);
+      add_codeword(desc, 0, 1706, 2000);
+      add_codeword(desc, 0, 600, 1150);
+      add_codeword(desc, 11, 12, 64);
+      add_codeword(desc, 0, 1100, 100);
+      add_codeword(desc, 12, 257, 576);
+      add_codeword(desc, 0, 5, 64);
+      add_codeword(desc, 0, 1706, 8192);
+      add_codeword(desc, 18, 40, 200);
+      add_codeword(desc, 0, 800, 100);
+      add_codeword(desc, 0, 1300, 100);
+      add_codeword(desc, 0, 2047, 64);
+      add_codeword(desc, 0, 1706, 2000);
+      for (int c = 0; c < desc.codeword.size() / 2; c++)
+        position += tb_uci_slots_of_a(int'(desc.codeword[2*c+1][10:0]));
+      stall_services = 0;
+      run_job(desc, fill, SLOT_UNITS, job);
+      wait_records();
+      note($sformatf("pass %0d: %0d slots written, %0d host services on RING_STALL", pass,
+                     position, stall_services));
+      expect_min("host services on RING_STALL", stall_services, 1);
+    end
+    reg_check(RegRingWr, 32'(position), 32'hFFFF);
+    note($sformatf("%0d write bursts checked against the records", bursts_checked));
+    expect_min("write bursts checked", bursts_checked, 24);
+    expect_min("ok records", status_count[StatusOk], 6);
+    expect_min("invalid records", status_count[StatusInvalid], 14);
+  endtask
+
+  // Codewords whose segments end in different statuses: set 0 is left unmapped, and zeroed
+  // LLRs choose it, so one segment reports no-table beside a decoded one
+  task automatic test_uci_status();
+    int job;
+    int fill;
+    job_desc desc;
+    uci_start(-1);
+    uci_split_status = 0;
+    for (int s = 1; s < 16; s++) load_set(s, image_uniform4[s]);
+    for (int b = 1; b <= 15; b++) set_boundary(b, boundary_default[b-1]);
+    commit(16'hFFFE);
+    check_table_registers();
+
+    // Zero segment 0, segment 1, or one segment of a noisy codeword
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 361, 1089, 0);
+    tb_fill_scale(fill, 0, 544, 0);
+    place_uci(fill, 11, 360, 1088, 0);
+    tb_fill_scale(fill, 11 * 108 + 544, 544, 0);
+    place_uci(fill, 22, 600, 1150, 1);
+    tb_fill_scale(fill, 22 * 108 + 575, 575, 0);
+    place_uci(fill, 33, 513, 1100, 1);
+    tb_fill_scale(fill, 33 * 108, 550, 0);
+    place_uci(fill, 44, 40, 200, 0);
+    place_uci(fill, 46, 40, 200, 0);
+    tb_fill_scale(fill, 46 * 108, 200, 0);
+
+    // The RNTI count is ignored in a UCI job, so 0 and 15 are accepted
+    for (int pass = 0; pass < 2; pass++) begin
+      desc = new_uci_job(23 + pass, 2 + pass);
+      desc.rnti_count_override = pass ? 15 : 0;
+      add_codeword(desc, 0, 361, 1089);
+      add_codeword(desc, 11, 360, 1088);
+      add_codeword(desc, 22, 600, 1150);
+      add_codeword(desc, 33, 513, 1100);
+      add_codeword(desc, 44, 40, 200);
+      add_codeword(desc, 46, 40, 200);
+      add_codeword(desc, 0, 1706, 2000);
+      stage(desc);
+      send_fill(fill, desc.fill_tag, SLOT_UNITS);
+      post(fill, job);
+      reg_check(RegJobStatus, 32'((tb_job_pairs(job) - 1) << 8 | 1), 32'hFF07);
+      wait_records();
+    end
+    note($sformatf("%0d codewords with segments of two statuses", uci_split_status));
+    expect_min("codewords with a no-table and a decoded segment", uci_split_status, 6);
+    expect_min("no-table records", status_count[StatusNoTable], 10);
+  endtask
+
+  // A no-table segment beside one that an abort ends: the abort is swept across the decode
+  // of the other segment on one core, with the zeroed segment first and then second
+  int unsigned uci_ended_status[2];
+
+  task automatic test_uci_status_abort();
+    int job;
+    int fill;
+    longint unsigned accepted;
+    longint unsigned doorbell;
+    job_desc desc;
+    uci_start(-1);
+    fast_writes();
+    for (int s = 1; s < 16; s++) load_set(s, image_uniform4[s]);
+    for (int b = 1; b <= 15; b++) set_boundary(b, boundary_default[b-1]);
+    commit(16'hFFFE);
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 361, 1089, 0);
+    tb_fill_scale(fill, 0, 544, 0);
+    place_uci(fill, 11, 360, 1088, 0);
+    tb_fill_scale(fill, 11 * 108 + 544, 544, 0);
+    if (NUM_CORES > 1) begin
+      reg_write(RegCoreOnline, 32'h1);
+      poll(RegCoreStatus, 32'(((1 << NUM_CORES) - 2) << 8), 32'(((1 << NUM_CORES) - 2) << 8));
+    end
+    foreach (uci_ended_status[k]) uci_ended_status[k] = 0;
+    for (int order = 0; order < 2; order++) begin
+      for (int offset = 0; offset <= 1400; offset += 100) begin
+        desc = new_uci_job(35, 3);
+        add_codeword(desc, order ? 11 : 0, order ? 360 : 361, order ? 1088 : 1089);
+        stage(desc);
+        send_fill(fill, 35, SLOT_UNITS);
+        post(fill, job);
+        doorbell = aw_cycle > w_cycle ? aw_cycle : w_cycle;
+        idle_cycles(offset);
+        abort_job(job, desc.tag, accepted);
+        uci_expiry[job] = accepted - doorbell + 2;
+        wait_records(100000);
+        if (uci_last_status[0] == StatusNoTable || uci_last_status[1] == StatusNoTable) begin
+          if (uci_last_status[0] == StatusAborted || uci_last_status[1] == StatusAborted)
+            uci_ended_status[0]++;
+          if (uci_last_status[0] == StatusSkipped || uci_last_status[1] == StatusSkipped)
+            uci_ended_status[1]++;
+        end
+      end
+    end
+    if (NUM_CORES > 1) begin
+      reg_write(RegCoreOnline, 32'((1 << NUM_CORES) - 1));
+      poll(RegCoreStatus, 32'hF00, 32'h0);
+    end
+    note($sformatf("no-table beside aborted %0d times, beside skipped %0d times",
+                   uci_ended_status[0], uci_ended_status[1]));
+    expect_min("codewords with a no-table and an aborted segment", uci_ended_status[0], 2);
+  endtask
+
+  // RING_STALL followed in every cycle through irq_o, with RING_STALL the only enabled cause.
+  // It must not stay high for 24 cycles while the ring has room for the next record, which
+  // allows for the RING_RD write in flight, and the records must still all be written.
+  bit uci_level_watch = 0;
+  int unsigned uci_level_sizes[$];
+  int unsigned uci_level_issue = 0;
+  int unsigned uci_level_record = 0;
+  int unsigned uci_level_partial = 0;
+  int unsigned uci_level_high = 0;
+  int unsigned uci_level_cycles = 0;
+
+  always @(posedge clk) begin
+    if (uci_level_watch && rst_n) begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        automatic int unsigned slots = (int'(m_axi_awlen) + 1) / 2;
+        uci_level_issue += slots;
+        uci_level_partial += slots;
+        while (uci_level_record < uci_level_sizes.size()
+               && uci_level_partial >= uci_level_sizes[uci_level_record]) begin
+          uci_level_partial -= uci_level_sizes[uci_level_record];
+          uci_level_record++;
+        end
+      end
+      if (irq_o) uci_level_cycles++;
+      if (irq_o && uci_level_partial == 0 && uci_level_record < uci_level_sizes.size()
+          && uci_level_issue - u_mem.host_read_index + uci_level_sizes[uci_level_record]
+             <= (1 << ring_log2))
+        uci_level_high++;
+      else uci_level_high = 0;
+      if (uci_level_high == 24)
+        fail($sformatf("RING_STALL high for 24 cycles with %0d slots issued, %0d read and the next record of %0d slots fitting a ring of %0d",
+                       uci_level_issue, u_mem.host_read_index, uci_level_sizes[uci_level_record],
+                       1 << ring_log2));
+    end
+  end
+
+  task automatic test_uci_stall_level();
+    int job;
+    int fill;
+    int unsigned total = 0;
+    longint unsigned start;
+    logic [31:0] data;
+    job_desc desc;
+    uci_start(0, UciRingBase, 4);
+    reg_write(RegIrqEnable, 32'(1 << IrqRingStall));
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 600, 1150, 0);
+    place_uci(fill, 11, 257, 576, 0);
+    place_uci(fill, 17, 40, 200, 0);
+    place_uci(fill, 19, 12, 64, 0);
+
+    // Records of 4, 3, 8, 2, 1, 6, 3, 8, 4 and 2 slots, twice
+    desc = new_uci_job(36, 2);
+    for (int round = 0; round < 2; round++) begin
+      add_codeword(desc, 0, 600, 1150);
+      add_codeword(desc, 11, 257, 576);
+      add_codeword(desc, 0, 1706, 2000);
+      add_codeword(desc, 17, 40, 200);
+      add_codeword(desc, 0, 5, 64);
+      add_codeword(desc, 0, 1100, 100);
+      add_codeword(desc, 11, 257, 576);
+      add_codeword(desc, 0, 1500, 100);
+      add_codeword(desc, 0, 600, 1150);
+      add_codeword(desc, 19, 12, 64);
+    end
+    uci_level_sizes.delete();
+    for (int c = 0; c < desc.codeword.size() / 2; c++) begin
+      uci_level_sizes.push_back(tb_uci_slots_of_a(int'(desc.codeword[2*c+1][10:0])));
+      total += uci_level_sizes[c];
+    end
+    uci_level_issue = 0;
+    uci_level_record = 0;
+    uci_level_partial = 0;
+    uci_level_high = 0;
+    uci_level_cycles = 0;
+    stall_services = 0;
+    uci_level_watch = 1;
+    run_job(desc, fill, SLOT_UNITS, job);
+
+    // The last records fit without a stall, so the host is called once more by the test
+    start = cycle;
+    do begin
+      idle_cycles(32);
+      reg_read(RegRingWr, data);
+    end while (data[15:0] != 16'(total) && cycle - start < 300000);
+    if (data[15:0] != 16'(total))
+      fail($sformatf("RING_WR stopped at %0d of %0d slots", data[15:0], total));
+    while (host_active) @(posedge clk);
+    host_enable = 0;
+    host_drain();
+    wait_records();
+    uci_level_watch = 0;
+    note($sformatf("%0d slots, %0d host services on RING_STALL, irq_o high %0d cycles", total,
+                   stall_services, uci_level_cycles));
+    expect_min("host services on RING_STALL", stall_services, 3);
+  endtask
+
+  // RING_WR, RING_RD and the issue index past their 16-bit wrap: 65 jobs of 128 invalid
+  // 8-slot records, offset by a 3-slot record so that an 8-slot record straddles slot 65,536
+  // and the ring end, with decoded records after it
+  task automatic test_uci_index_wrap();
+    int job;
+    int fill;
+    int unsigned total = 0;
+    job_desc desc;
+    uci_start(0, UciRingBase, 8, 128);
+    fast_writes();
+    stream_gap = 0;
+    fill = new_fill(11, 4, 8);
+    place_uci(fill, 0, 600, 1150, 0);
+    for (int j = 0; j < 65; j++) begin
+      desc = new_uci_job(1 + j % 200, 3);
+      for (int c = 0; c < 128; c++) begin
+        if (j == 0 && c == 0) add_codeword(desc, 0, 257, 576);
+        else if (j == 64 && (c == 1 || c == 2)) add_codeword(desc, 0, 600, 1150);
+        else add_codeword(desc, 0, 1706, 64);
+        total += tb_uci_slots_of_a(int'(desc.codeword[2*c+1][10:0]));
+      end
+      if (j % 8 == 0) note($sformatf("job %0d, %0d slots posted", j, total));
+
+      // Stage only while the queue has room, because a staging write to a full queue is refused
+      poll(RegStatus, 32'h80, 32'h0);
+      run_job(desc, fill, 11, job);
+    end
+    wait_records(1000000);
+    note($sformatf("%0d slots in all, RING_WR at %0d", total, host_rd));
+    if (total <= 65536) fail($sformatf("only %0d slots, short of the 16-bit wrap", total));
+  endtask
+
+  // Staging corners: codeword counts of 0 and 129, a codeword with one word written, words
+  // past the count, consumed words, a downlink job's words under a UCI doorbell, and a job
+  // of 128 codewords of two segments, 256 pairs
+  task automatic test_uci_staging();
+    int job;
+    int fill;
+    int small_fill;
+    job_desc desc;
+    uci_start(0);
+    fill = new_fill(SLOT_UNITS, 4, 8);
+    place_uci(fill, 0, 361, 1089, 0);
+    place_uci(fill, 11, 40, 200, 0);
+
+    note("codeword counts 0 and 129");
+    desc = new_uci_job(25, 3);
+    for (int c = 0; c < 128; c++) add_codeword(desc, 0, 40, 200);
+    desc.count_override = 129;
+    stage(desc);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+    desc.count_override = 0;
+    stage(desc);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("a codeword with only its first word written");
+    desc = new_uci_job(25, 3);
+    add_codeword(desc, 11, 40, 200);
+    add_codeword(desc, 0, 361, 1089);
+    stage(desc, 1);
+    reg_write(RegCodeword + 16'h008, desc.codeword[2]);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+    reg_write(RegStaging + 16'h004, desc.header1());
+    reg_write(RegCodeword + 16'h000, desc.codeword[0]);
+    reg_write(RegCodeword + 16'h004, desc.codeword[1]);
+    reg_write(RegCodeword + 16'h00C, desc.codeword[3]);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("words past the count, then the same count again without them");
+    desc = new_uci_job(25, 3);
+    add_codeword(desc, 11, 40, 200);
+    add_codeword(desc, 0, 361, 1089);
+    add_codeword(desc, 0, 1706, 2000);
+    add_codeword(desc, 0, 5, 64);
+    desc.count_override = 2;
+    stage(desc);
+    send_fill(fill, desc.fill_tag, SLOT_UNITS);
+    post(fill, job);
+    reg_check(RegJobStatus, 32'((3 - 1) << 8 | 1), 32'hFF07);
+    wait_records();
+    desc.tag = next_tag++;
+    reg_write(RegStaging + 16'h000, desc.header0());
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("a downlink job's words under a UCI doorbell, then the downlink doorbell");
+    small_fill = new_fill(SLOT_UNITS, 4, 8);
+    place(small_fill, 0, frame(0, 40, 4, 0));
+    place_uci(small_fill, 8, 40, 200, 0);
+    desc = new_job(26, 2);
+    desc.size_word[0] = size_word(40);
+    desc.cand.push_back(cand_word(0, 4, 4'b0001));
+    stage(desc);
+    desc.uci = 1;
+    add_codeword(desc, 8, 40, 200);
+    reg_write(RegStaging + 16'h000, desc.header0());
+    reg_write(RegStaging + 16'h004, desc.header1());
+    reg_write(RegCodeword + 16'h000, desc.codeword[0]);
+    reg_write(RegCodeword + 16'h004, desc.codeword[1]);
+    send_fill(small_fill, desc.fill_tag, SLOT_UNITS);
+    post(small_fill, job);
+    wait_records();
+    desc.uci = 0;
+    desc.tag = next_tag++;
+    reg_write(RegStaging + 16'h000, desc.header0());
+    reg_write(RegStaging + 16'h004, desc.header1());
+    post(small_fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'd3, 32'h7);
+
+    note("128 codewords of two segments, 256 pairs");
+    desc = new_uci_job(27, 1);
+    for (int c = 0; c < 128; c++) begin
+      if (c == 0 || c == 64 || c == 127) add_codeword(desc, 0, 361, 1089);
+      else add_codeword(desc, 0, 1706, 2000);
+    end
+    stage(desc);
+    send_fill(fill, desc.fill_tag, SLOT_UNITS);
+    post(fill, job);
+    reg_check(RegJobStatus, 32'(255 << 8 | 1), 32'hFF07);
+    wait_records(400000);
+
+    note("a codeword write refused by the full queue, then the next doorbell");
+    for (int j = 0; j < 4; j++) begin
+      desc = new_uci_job(30 + j, 2);
+      add_codeword(desc, 11, 40, 200);
+      stage(desc);
+      post(fill, job);
+    end
+    reg_write(RegCodeword + 16'h000, uci_cw0(11, 200), SlvErr);
+    for (int j = 0; j < 4; j++) send_fill(fill, 30 + j, SLOT_UNITS);
+    wait_records();
+    desc = new_uci_job(34, 2);
+    add_codeword(desc, 11, 40, 200);
+    stage(desc);
+    post(fill, job, SlvErr);
+    reg_check(RegJobStatus, 32'h6, 32'h7);
+    stage(desc);
+    send_fill(fill, 34, SLOT_UNITS);
+    post(fill, job);
+    wait_records();
+    expect_min("ok records", status_count[StatusOk], 10);
+    expect_min("invalid records", status_count[StatusInvalid], 125);
+  endtask
+
+  // Random UCI jobs among downlink jobs: shapes of the frame file at random units, invalid
+  // and misread codewords, list sizes, forced sets, deadlines and aborts, with ring sizes of
+  // 8 to 256 slots and backpressure everywhere
+  task automatic test_uci_random();
+    int jobs;
+    int fill;
+    int job;
+    int ring_sizes[4] = '{3, 4, 6, 8};
+    int log2_records;
+    job_desc desc;
+    if (!$value$plusargs("random_jobs=%d", jobs)) jobs = 8;
+    log2_records = ring_sizes[$urandom % 4];
+    uci_start($urandom % 4, 40'h04_0000_0000 + 40'(32 * ($urandom % 256)), log2_records,
+              ($urandom % 2) ? 0 : 1 + $urandom % (1 << log2_records));
+    u_mem.aw_stall = 40;
+    u_mem.w_stall = 40;
+    u_mem.b_delay_max = 20;
+    u_mem.b_error = 5;
+    axil_stall = 40;
+    stream_gap = 30;
+    host_delay = 8;
+    host_batch = $urandom % 4;
+    note($sformatf("ring of %0d slots, threshold %0d", 1 << ring_log2, ring_thresh));
+    for (int j = 0; j < jobs; j++) begin
+      int unit = 0;
+      fill = new_fill(SLOT_UNITS, 1 + $urandom % 4, 4 + $urandom % 28);
+      if ($urandom % 4 == 0) begin
+
+        // Downlink job of a few candidates on placed frames
+        int index = $urandom % tb_frame_count();
+        int level = tb_frame_level(index);
+        desc = new_job(100 + j, 1 + $urandom % 3, 1 + $urandom % 8, $urandom % 8);
+        void'(tb_fill_frame(fill, 0, index, 16));
+        desc.size_word[0] = size_word(tb_frame_a_len(index), tb_frame_pbch(index));
+        desc.size_word[1] = size_word(1 + $urandom % 140);
+        desc.cand.push_back(cand_word(0, level, 1 + $urandom % 3));
+        desc.cand.push_back(cand_word($urandom % SLOT_UNITS, 1 << ($urandom % 5), 2));
+      end else begin
+
+        // UCI job of shapes placed one after another, then invalid and misread codewords
+        desc = new_uci_job(100 + j, 1 + $urandom % 3);
+        for (int c = 0; c < 1 + $urandom % 6; c++) begin
+          int shape = $urandom % $size(UciShapeA);
+          if (unit + uci_units(UciShapeE[shape]) > int'(SLOT_UNITS)) break;
+          place_uci(fill, unit, UciShapeA[shape], UciShapeE[shape], $urandom % 2);
+          add_codeword(desc, unit, UciShapeA[shape], UciShapeE[shape]);
+          unit += uci_units(UciShapeE[shape]);
+        end
+        if ($urandom % 3 == 0) add_codeword(desc, $urandom % 256, $urandom % 2048, $urandom % 16384);
+        if ($urandom % 3 == 0)
+          add_codeword(desc, $urandom % 8, UciShapeA[$urandom % 17], UciShapeE[$urandom % 11]);
+      end
+      desc.force_set = ($urandom % 6 == 0);
+      desc.forced_set = $urandom % 16;
+      if ($urandom % 5 == 0) desc.deadline = 32'(100 + $urandom % 3000);
+      note($sformatf("job %0d: %s, %0d words, list code %0d, deadline %0d", j,
+                     desc.uci ? "UCI" : "downlink", desc.uci ? desc.codeword.size() / 2 :
+                     desc.cand.size(), desc.list_code, desc.deadline));
+      stage(desc);
+      if (j % 3 == 2) send_fill_background(fill, desc.fill_tag, SLOT_UNITS);
+      else send_fill(fill, desc.fill_tag, SLOT_UNITS);
+      post(fill, job);
+      if ($urandom % 4 == 0) begin
+        longint unsigned accepted;
+        idle_cycles($urandom % 1500);
+        abort_job(job, desc.tag, accepted);
+      end
+      while (stream_busy) @(posedge clk);
+    end
+    wait_records(1500000);
+  endtask
+
   task automatic run_uci_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -1162,9 +1723,17 @@
       "uci_ring_stall": test_uci_ring_stall();
       "uci_ring_refuse": test_uci_ring_refuse();
       "uci_split": test_uci_split();
+      "uci_split_jobs": test_uci_split_jobs();
       "uci_commit_sweep": test_uci_commit_sweep();
       "uci_commit_second": test_uci_commit_sweep(1);
       "uci_reset": test_uci_reset();
+      "uci_ring_eight": test_uci_ring_eight();
+      "uci_status": test_uci_status();
+      "uci_staging": test_uci_staging();
+      "uci_random": test_uci_random();
+      "uci_status_abort": test_uci_status_abort();
+      "uci_stall_level": test_uci_stall_level();
+      "uci_index_wrap": test_uci_index_wrap();
       default: found = 0;
     endcase
   endtask

@@ -29,6 +29,10 @@ TOP_TESTS_UCI := uci_alone,uci_forced,uci_mix,uci_segments,uci_sets,uci_invalid,
 # adds about two CPU minutes to the large build's commit sweep in the simulator
 TOP_TESTS_UCI_EXTRA := uci_commit_second
 
+# UCI tests run so far in the simulator only, kept out of the CI sets until they have run
+# under Verilator
+TOP_TESTS_UCI_NEW := uci_ring_eight,uci_status,uci_status_abort,uci_staging,uci_stall_level,uci_split_jobs,uci_random,uci_index_wrap
+
 # Every abort, deadline, owed-fill, drain and refusal test, one simulation each so that a hang
 # stops only its own test
 TOP_TESTS_ABORT := regs_abort,abort_queued,abort_active,abort_backpressure,owed,tag_reuse,refusal_order,drain,drain_abort,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall
@@ -42,7 +46,7 @@ TESTS += top-cov-a top-cov-b top-cov-large top-cov-uci top-cov-ucilarge
 .PHONY: top-large-test top-large-throughput top-verilator coverage top-cov-a top-cov-b top-cov-large
 .PHONY: top-cov-uci top-cov-ucilarge
 .PHONY: top-abort-test top-large-abort-test top-planted top-planted-run
-.PHONY: top-uci top-uci-small top-uci-large top-uci-extra top-uci-frames
+.PHONY: top-uci top-uci-small top-uci-large top-uci-extra top-uci-new top-uci-frames
 
 # Table images come from the table generator, written once into the build folder
 $(TOP_TB_IMAGES)/boundaries.txt: tables/gen_tables.py tables/image.py tables/termination.txt
@@ -123,6 +127,10 @@ top-uci: top-uci-small top-uci-large
 top-uci-extra: top-images
 	$(call top_uci_each,small,$(TOP_TESTS_UCI_EXTRA))
 	$(call top_uci_each,large,$(TOP_TESTS_UCI_EXTRA))
+
+top-uci-new: top-images
+	$(call top_uci_each,small,$(TOP_TESTS_UCI_NEW))
+	$(call top_uci_each,large,$(TOP_TESTS_UCI_NEW))
 
 # Rewrite the committed UCI codewords and the reliability reference (not part of a normal run)
 top-uci-frames:
