@@ -323,7 +323,7 @@ Verilator build and coverage
 
 The simulator counts no line coverage, so the top-level testbench is also built with Verilator, and CI runs the top-level sets there. Tasks are compiled as functions of their own (``-fno-inline-funcs``), because with inlining the whole test runner became one coroutine that the C++ compiler did not finish in 20 CPU minutes. The C++ is compiled at ``-O1``, except the code that runs only at time zero (the files that Verilator marks as slow), which is compiled without optimization because that takes about a quarter less compile time. The rest stays at ``-O1``, because ``-O2`` saved no processor time beyond the noise of a shared machine in the shares ``top-cov-b-2`` and ``top-cov-uci-3`` (median of three runs each 118 s against 121 s, and 63 s against 68 s, with identical coverage data), while the small build took 600 s to compile against 440 s. Verilator splits the C++ into files of up to 100,000 statements, because every file loads the precompiled header of the whole model (128 MB in the large build), which costs close to a second of compile time a file. Each coverage build compiles on ``TOP_COVERAGE_COMPILE_JOBS`` (4) jobs of its own beside those of make, because under make's job server the large build, the longest chain of ``make ci``, was left with one job while short tests held the others. The build of ``make top-verilator`` takes its compile jobs from the calling make under ``make -j``, and otherwise ``TOP_VERILATOR_JOBS`` (2) sets them. ``make top-verilator`` builds ``TOP_BUILD`` without coverage and runs ``smoke`` (``TOP_VERILATOR_TESTS`` picks others).
 
-``make coverage`` builds the small and the large testbench with ``--coverage-line --coverage-user``, once each, and runs the three CI sets in shares. Each share is a simulator process of its own with a data file of its own, so that ``make -j`` spreads a set over several jobs and no single run holds up the others. ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` run every share of their set, and a single share runs as ``top-cov-<set>-<n>`` (``top-cov-large-2``, for example).
+``make coverage`` builds the small and the large testbench with ``--coverage-line --coverage-user``, once each, and runs the five CI sets in shares. Each share is a simulator process of its own with a data file of its own, so that ``make -j`` spreads a set over several jobs and no single run holds up the others. ``top-cov-a``, ``top-cov-b``, ``top-cov-large``, ``top-cov-uci`` and ``top-cov-ucilarge`` run every share of their set, and a single share runs as ``top-cov-<set>-<n>`` (``top-cov-large-2``, for example).
 
 .. list-table::
    :header-rows: 1
@@ -344,6 +344,14 @@ The simulator counts no line coverage, so the top-level testbench is also built 
      - small
      - ``TOP_TESTS_B``, 6 random jobs
      - 3
+   * - ``top-cov-uci``
+     - small
+     - ``TOP_TESTS_UCI``
+     - 3
+   * - ``top-cov-ucilarge``
+     - large
+     - ``TOP_TESTS_UCI``
+     - 4
 
 Every share but the last names its tests (``TOP_COV_large_1`` and so on in ``dv/tb/top/test.mk``), and the last share of a set runs every test of the set that no other share names. A test added to a set therefore always runs, in the last share, until it is moved. The tests of a share run in the order of their set. The shares were balanced by the run time of each test and are listed longest first, so that make starts them first. To balance them again, you move names between shares. Each result line shows the seconds since its share started, and each share's pass line gives its wall and user time.
 
