@@ -765,13 +765,13 @@ def print_table(rows, results, skipped):
         status = results.get(row["id"])
         if status is None:
             status = "not in CI" if row in skipped else "not run"
-        if row["waiver"] and status != "killed":
+        if row["waiver"] and not row["waiver"].startswith("redrawn:") and status != "killed":
             status += "*"
         print(f"{row['id']:4} {row['unit']:10} {row['class']:8} {row['operator']:10} "
               f"{row['test']:22} {status:15} {row['file']}:{row['line']}")
         print(f"     - {row['old']}")
         print(f"     + {row['new']}")
-    if any(row["waiver"] for row in rows):
+    if any(row["waiver"] and not row["waiver"].startswith("redrawn:") for row in rows):
         print("* waived or proved equivalent, see the table")
 
 
@@ -957,9 +957,10 @@ def command_check(args):
     for line in RESULTS.read_text().splitlines()[1:]:
         identifier, status = line.split("\t")
         results[identifier] = status
-    # A survivor listed in the README's known issues is neither a waiver nor a failure
-    waivers = [row for row in rows
-               if row["waiver"] and not row["waiver"].startswith(("equivalent:", "known issue:"))]
+    # A survivor listed in the README's known issues is neither a waiver nor a failure. A
+    # redrawn row's note only says why its text changed, so it excuses no survivor.
+    waivers = [row for row in rows if row["waiver"] and not row["waiver"].startswith(
+        ("equivalent:", "known issue:", "redrawn:"))]
     failures = 0
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} rows waived, at most 2 allowed")
@@ -974,7 +975,7 @@ def command_check(args):
         elif status is None:
             print(f"mutants: {row['id']} ({row['unit']}) was not run")
             failures += 1
-        elif not row["waiver"]:
+        elif not row["waiver"] or row["waiver"].startswith("redrawn:"):
             print(f"mutants: {row['id']} ({row['unit']}) {status} without a waiver")
             failures += 1
         elif row["waiver"].startswith("known issue:"):
