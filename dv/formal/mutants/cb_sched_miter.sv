@@ -67,6 +67,7 @@ module cb_sched_miter
     logic [NumCores-1:0] result_ready_o;
     logic rec_valid_o;
     record_t rec_o;
+    logic rec_uci_o;
     logic rec_last_o;
     logic evt_aborted_o;
     logic pending_o;
@@ -161,7 +162,7 @@ module cb_sched_miter
       .rec_valid_o        (gold_out.rec_valid_o),
       .rec_ready_i        (rec_ready_i),
       .rec_o              (gold_out.rec_o),
-      .rec_uci_o          (),
+      .rec_uci_o          (gold_out.rec_uci_o),
       .rec_last_o         (gold_out.rec_last_o),
       .pay_rd_i           (1'b0),
       .pay_rd_seg_i       (1'b0),
@@ -227,7 +228,7 @@ module cb_sched_miter
       .rec_valid_o        (gate_out.rec_valid_o),
       .rec_ready_i        (rec_ready_i),
       .rec_o              (gate_out.rec_o),
-      .rec_uci_o          (),
+      .rec_uci_o          (gate_out.rec_uci_o),
       .rec_last_o         (gate_out.rec_last_o),
       .pay_rd_i           (1'b0),
       .pay_rd_seg_i       (1'b0),
@@ -388,6 +389,7 @@ module cb_sched_miter
     fv_enum_done_q : assert (gold.enum_done_q == gate.enum_done_q);
     fv_rob_used_q : assert (gold.u_rob.used_q == gate.u_rob.used_q);
     fv_rob_done_q : assert (gold.u_rob.done_q == gate.u_rob.done_q);
+    fv_rob_uci_q : assert (gold.u_rob.uci_q == gate.u_rob.uci_q);
     fv_rob_expires_q : assert (gold.u_rob.expires_q == gate.u_rob.expires_q);
     fv_rob_expiry_q : assert (gold.u_rob.expiry_q == gate.u_rob.expiry_q);
     fv_rob_expired_q : assert (gold.u_rob.expired_q == gate.u_rob.expired_q);
