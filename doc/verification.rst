@@ -657,11 +657,17 @@ The bit-exact model has no clock, so ``cb_sweep`` estimates the cycles of a deco
 Mutants
 -------
 
-``scripts/mutants.py`` keeps one-line RTL faults in ``dv/mutants/table.tsv``, each with its old and new text and the test that must catch it. The first draw gave 30 rows, 15 in control logic and 15 in the datapath. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds. A draw can be kept to chosen files (``--paths``) and to the lines new or changed since a revision (``--since``). Rows m32 to m41 were drawn that way with seed 2, five control and five datapath, from the lines of the abort, owed-fill and drain logic in ``cb_sched``, ``cb_sched_rob``, ``cb_sched_claim``, ``cb_sched_live``, ``cb_sched_stage``, ``cb_llr_in``, ``cb_csr``, ``cb_core`` and ``cb_core_slice`` changed since the commit that specified that logic. The core slice rows are checked by ``core-slice``. Rows m48 to m61 were drawn with seed 3, six control and six datapath, from the lines of ``cb_rrec``, ``cb_rrec_walk``, ``cb_quant``, the ``cb_plan`` and ``cb_path`` files and ``cb_core`` that changed for UCI segments since the commit that added the UCI types to the shared package. The lines of m49, m50 and then m60 were rewritten soon after they were drawn, so those rows left the table and m60, m61 and m62 were drawn in their place. Of these rows, m51, m52, m54, m59 and m61 were run when they were drawn and killed, and m62 survived and was proved equivalent.
+``scripts/mutants.py`` keeps one-line RTL faults in ``dv/mutants/table.tsv``, each with its old and new text and the test that must catch it. The first draw gave 30 rows, 15 in control logic and 15 in the datapath. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds. A draw can be kept to chosen files (``--paths``) and to the lines new or changed since a revision (``--since``). Rows m32 to m41 were drawn that way with seed 2, five control and five datapath, from the lines of the abort, owed-fill and drain logic in ``cb_sched``, ``cb_sched_rob``, ``cb_sched_claim``, ``cb_sched_live``, ``cb_sched_stage``, ``cb_llr_in``, ``cb_csr``, ``cb_core`` and ``cb_core_slice`` changed since the commit that specified that logic. The core slice rows are checked by ``core-slice``. Rows m48 to m61 were drawn with seed 3, six control and six datapath, from the lines of ``cb_rrec``, ``cb_rrec_walk``, ``cb_quant``, the ``cb_plan`` and ``cb_path`` files and ``cb_core`` that changed for UCI segments since the commit that added the UCI types to the shared package. The lines of m49, m50 and then m60 were rewritten soon after they were drawn, so those rows left the table and m60, m61 and m62 were drawn in their place. Of these rows, m51, m52, m54, m59 and m61 were run when they were drawn and killed, and m62 survived and was proved equivalent. Rows m63 to m74 were drawn with seed 4, six control and six datapath, from the lines of ``cb_csr``, ``cb_out``, ``cb_sched``, ``cb_sched_rob``, ``cb_sched_stage`` and ``cb_sched_uci`` changed for UCI jobs since release 1.0. None of them fell on ``cb_csr``.
 
-``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. Every unit with rows is in CI.
+A row finds its line by its old text. The table's line number is taken when that line holds the text, and otherwise the nearest line with the same text, so a row whose line number has fallen behind can land on another line with the same text. When you change an RTL file, move the line numbers of its rows to the lines they were drawn on. Two rows had moved that way by version 1.1. m29 was drawn on the boundary shadow arm of the register block's write check, but its line number had come as close to the owed-clear arm, which has the same text, and it ran there. The formatter had aligned the line of m28, the clear of ``evt_loaded_o`` in every cycle out of reset, so its old text named only the reset arm, and it ran there. m29 now names its own line again, and m28 was redrawn on its aligned line with the same bit flip. A note in the waiver column that begins with ``redrawn:`` says why a row's text changed. It is not a waiver and excuses no survivor. Every row now names the line that holds its text, traced from the commit that last set the row's line through every later change of its file. The later rework of the deinterleaver walk, the quantizer's boundary products and the path CRC, and the UCI cover points, changed no row's drawn line, so no other row was redrawn and none left the table.
 
-``mutants.py prove ID`` proves a survivor equivalent to the original. Where the row's module has a miter (``cb_core_slice`` and ``cb_sched``), the original and the mutated module run side by side from reset with the blocks around the mutated register cut to free outputs shared by both copies, and their outputs and the inputs of every cut block are compared in every cycle. The proof is unbounded. ``mutants.py prove ID --control`` runs the same miter on a planted change of the register's next-state line, which it must report as a difference. ``make mutants-prove`` runs both miter proofs and both controls outside CI and took 4 minutes with ``-j2`` on a shared machine. Other modules are compared whole with eqy. The scope, clock model and cut points of each miter are given in Formal proofs, section Mutant miters.
+``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It runs ``MUTANT_JOBS`` (3) rows at a time. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. Every unit with rows is in CI.
+
+``mutants.py prove ID`` proves a survivor equivalent to the original. A row with a planted control in ``dv/formal/mutants/controls.tsv`` is proved in a miter of its module: m37 in ``cb_core_slice``, m41 in ``cb_sched``, m64 in ``cb_out`` and m68 in ``cb_sched_uci``. There the original and the mutated module run side by side from reset, with the blocks around the mutated register cut to free outputs shared by both copies, and their outputs and the inputs of every cut block are compared in every cycle. The proofs are unbounded. ``mutants.py prove ID --control`` runs the same miter on the control, a planted change of the same register, which it must report as a difference. ``make mutants-prove`` runs the four miter proofs and their controls outside CI. The scope, clock model, cut points and engine of each miter are given in its row's note in the table. Other rows are compared whole with eqy.
+
+The scheduler miter had not followed the reorder buffer's UCI payload RAM. It did not elaborate at the large build's parameters, because the RAM's register-file macro had no model in its file list, and its induction failed at the small build, because the reorder buffer's UCI flags were neither compared nor held equal in both copies. The miter now reads the macro's model, compares ``rec_uci_o`` and holds the UCI flags equal. The payload read port is still tied off and ``pay_data_o`` is not compared, so the proof of m41 does not cover the UCI payload path.
+
+The table has 68 rows. On commit 4c018c6, ``make mutants`` gave every row its recorded status, and ``make -k -j2 mutants-prove`` on the same commit gave the proofs below.
 
 .. list-table::
    :header-rows: 1
@@ -669,15 +675,31 @@ Mutants
    * - outcome
      - rows
    * - killed
-     - 34. m15 (abort pulse of ``cb_csr``) and m32 to m40 were run row by row after the others, and m32, m33 and m34 only after the fixes to their tests listed below.
+     - 58
    * - proved equivalent by eqy
-     - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``), m62 (push count cast one bit wider in the UCI walk's buffer fill)
+     - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``), m62 (push count cast one bit wider in the UCI walk's buffer fill), m63 (next slot count cast one bit wider in the ring-stall limit)
    * - proved equivalent in a miter
-     - m37 (reset value of ``wake_ack_q`` in ``cb_core_slice``, by PDR with ``cb_core`` cut and both clocks modelled), m41 (reset value of ``pair_expired_q`` in ``cb_sched``, by k-induction at depth 3 in both builds with the reorder buffer kept and the staging, claim, live-tag and candidate-RAM blocks cut). Each reset value is overwritten before the logic reads it.
+     - m37 (reset value of ``wake_ack_q`` in ``cb_core_slice``, by PDR with ``cb_core`` cut and both clocks modelled), m41 (reset value of ``pair_expired_q`` in ``cb_sched``, by k-induction at depth 3 at the small build only, with the reorder buffer kept and the staging, claim, live-tag and candidate-RAM blocks cut), m64 (reset value of ``burst_uci_q`` in ``cb_out``, by k-induction at depth 3), m68 (reset value of ``inflight_second_q`` in ``cb_sched_uci``, by PDR). Each reset value is overwritten before the logic reads it.
    * - waived
-     - m26 (both arms of the 3-bit metric clamp select the same entry at magnitude 3, and eqy did not finish on the whole path unit), m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read)
+     - m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read), m45 (``front_lock_q`` is read only with ``front_valid_q``, which resets to 0)
 
-Three of the new rows first failed in ways that were not a kill. The LLR ingest test waited for ever on ``tready`` and on an active fill, and its random owed run was bounded by a cycle counter that does not advance there, so m32, m34 and m39 timed out after reporting errors. The test now fails after 100,000 cycles of either wait and counts its own loop steps. The core slice test did not check the wake-up latency, so m33 survived. It now fails when a core leaves ``StWaking`` after fewer than two cycles. The file-list rewrite for copied RTL turned the slice test's define into a path, so ``core-slice`` could not run on a mutant until the Makefile left define lines alone.
+.. list-table::
+   :header-rows: 1
+
+   * - miter run
+     - result
+   * - m37 proof and control
+     - equivalent in 2 s, control difference found in 3 s
+   * - m41 proof at the small build, at the large build, and control
+     - equivalent in 65 s, undecided at the 1,200 s limit, control difference found in 27 s
+   * - m64 proof and control
+     - equivalent in 54 s, control difference found in 7 s
+   * - m68 proof and control
+     - equivalent in 24 s, control difference found in 5 s
+
+``make mutants`` took 18 minutes 46 seconds with three rows at a time on commit 4c018c6 (2,455 s of processor time), and 18 minutes 54 seconds on commit 4d9dd93 before the line moves (2,517 s). Other jobs held the 8-core machine at a load average of 30 to 54 during both runs, so the times are no measure of an idle machine. The ``top-test`` baseline took 290 s and the longest rows were the ``core-test`` and ``core-slice`` rows (m43, m33, m45 and m59, 165 s to 192 s each) and the two ``top-test`` rows (m28 and m29, 131 s and 134 s). ``make -k -j2 mutants-prove`` took 21 minutes 7 seconds, nearly all of it the large-build proof of m41 up to its limit, and failed on that proof. The proof of m41 at the large build is listed in the README's known issues. ``mutants.py prove m62 --jobs 2`` proved m62 equivalent again on commit 4c018c6 (12 minutes), because the rework of the deinterleaver walk changed its module. The eqy proofs of m09 and m25 were not run again.
+
+Three of rows m32 to m41 first failed in ways that were not a kill. The LLR ingest test waited for ever on ``tready`` and on an active fill, and its random owed run was bounded by a cycle counter that does not advance there, so m32, m34 and m39 timed out after reporting errors. The test now fails after 100,000 cycles of either wait and counts its own loop steps. The core slice test did not check the wake-up latency, so m33 survived. It now fails when a core leaves ``StWaking`` after fewer than two cycles. The file-list rewrite for copied RTL turned the slice test's define into a path, so ``core-slice`` could not run on a mutant until the Makefile left define lines alone.
 
 Make targets
 ------------
@@ -786,7 +808,7 @@ On a clean clone of commit 1372754 with an empty home folder and nothing else ru
      - short runs of the model sweeps
      - yes
    * - ``mutants``
-     - the 30 mutants
+     - every row of the mutant table whose unit is in CI (all 68 rows)
      - yes
    * - ``core-long``
      - 3,000 pairs on each of four seeds, with gather and table latencies of 1 to 3
@@ -822,7 +844,7 @@ On a clean clone of commit 1372754 with an empty home folder and nothing else ru
      - every row of the mutant table, whatever its unit
      - no
    * - ``mutants-prove``
-     - the miter proofs of m37 and m41 and their controls
+     - the miter proofs of m37, m41, m64 and m68 and their controls
      - no
    * - ``synth``
      - synthesis of one unit or build with area and timing reports
