@@ -90,7 +90,7 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level run, from random contents, version 1.1 (commit dc2793a) | 90% | 98.9% of lines and 98.3% of branches over both builds, every unit at 97.8% of lines or more (98.9% and 98.2% from the top-level runs alone); 17 of 17 cover points hit | `make coverage` |
-| mutants, version 1.1 (commit 4c018c6) | every one killed, proved equivalent or waived (at most two) | 68 rows: 58 killed, 8 proved equivalent and 2 waived. m41 is proved at the small build only (see the known issues). | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove m62` |
+| mutants, version 1.1 (commit 4c018c6) | every one killed, proved equivalent or waived (at most two) | 68 rows: 58 killed, 8 proved equivalent and 2 waived. m41 is proved at the small build only (see the known issues). | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
 | small build after synthesis, slow corner, 2,604 ps | no negative slack, and at least 100 ps in the plain report | +185 ps in the plain report, 0 ps on the synthesis tool's layout estimate, 548,510 cells | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps | as above | +173 ps in the plain report, 0 ps on the layout estimate, 2,054,149 cells | `make synth TOP=cb_top SYNTH_BUILD=large` |
 | synthesized netlists of both builds, from X in the simulator | pass top-level tests and leave reset with every control output known | small: `smoke`, `dci`, `reset` and `regs` pass; large: `smoke`, `reset` and `regs` pass; every testbench line about the tests equal to the RTL run; the 14 control outputs known from the fourth edge after each of 8 (small) and 7 (large) resets | `make netlist-sim` |
