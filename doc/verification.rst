@@ -679,7 +679,7 @@ The table has 68 rows. On commit 4c018c6, ``make mutants`` gave every row its re
    * - proved equivalent by eqy
      - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``), m62 (push count cast one bit wider in the UCI walk's buffer fill), m63 (next slot count cast one bit wider in the ring-stall limit)
    * - proved equivalent in a miter
-     - m37 (reset value of ``wake_ack_q`` in ``cb_core_slice``, by PDR with ``cb_core`` cut and both clocks modelled), m41 (reset value of ``pair_expired_q`` in ``cb_sched``, by k-induction at depth 3 at the small build only, with the reorder buffer kept and the staging, claim, live-tag and candidate-RAM blocks cut), m64 (reset value of ``burst_uci_q`` in ``cb_out``, by k-induction at depth 3), m68 (reset value of ``inflight_second_q`` in ``cb_sched_uci``, by PDR). Each reset value is overwritten before the logic reads it.
+     - m37 (reset value of ``wake_ack_q`` in ``cb_core_slice``, by PDR with ``cb_core`` cut and both clocks modelled), m41 (reset value of ``pair_expired_q`` in ``cb_sched``, by k-induction at depth 3 in both builds, with the reorder buffer kept and the staging, claim, live-tag and candidate-RAM blocks cut), m64 (reset value of ``burst_uci_q`` in ``cb_out``, by k-induction at depth 3), m68 (reset value of ``inflight_second_q`` in ``cb_sched_uci``, by PDR). Each reset value is overwritten before the logic reads it.
    * - waived
      - m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read), m45 (``front_lock_q`` is read only with ``front_valid_q``, which resets to 0)
 
@@ -691,13 +691,13 @@ The table has 68 rows. On commit 4c018c6, ``make mutants`` gave every row its re
    * - m37 proof and control
      - equivalent in 2 s, control difference found in 3 s
    * - m41 proof at the small build, at the large build, and control
-     - equivalent in 65 s, undecided at the 1,200 s limit, control difference found in 27 s
+     - equivalent in 65 s, undecided at the 1,200 s limit (equivalent in 1,843 s with ``mutants.py prove m41 --timeout 2100``), control difference found in 27 s
    * - m64 proof and control
      - equivalent in 54 s, control difference found in 7 s
    * - m68 proof and control
      - equivalent in 24 s, control difference found in 5 s
 
-``make mutants`` took 18 minutes 46 seconds with three rows at a time on commit 4c018c6 (2,455 s of processor time), and 18 minutes 54 seconds on commit 4d9dd93 before the line moves (2,517 s). Other jobs held the 8-core machine at a load average of 30 to 54 during both runs, so the times are no measure of an idle machine. The ``top-test`` baseline took 290 s and the longest rows were the ``core-test`` and ``core-slice`` rows (m43, m33, m45 and m59, 165 s to 192 s each) and the two ``top-test`` rows (m28 and m29, 131 s and 134 s). ``make -k -j2 mutants-prove`` took 21 minutes 7 seconds, nearly all of it the large-build proof of m41 up to its limit, and failed on that proof. The proof of m41 at the large build is listed in the README's known issues. On commit 4c018c6, ``mutants.py prove ID --jobs 2`` proved m62 equivalent again (12 minutes), because the rework of the deinterleaver walk changed its module, and m63 as well (15 minutes). The eqy proofs of m09 and m25 were not run again.
+``make mutants`` took 18 minutes 46 seconds with three rows at a time on commit 4c018c6 (2,455 s of processor time), and 18 minutes 54 seconds on commit 4d9dd93 before the line moves (2,517 s). Other jobs held the 8-core machine at a load average of 30 to 54 during both runs, so the times are no measure of an idle machine. The ``top-test`` baseline took 290 s and the longest rows were the ``core-test`` and ``core-slice`` rows (m43, m33, m45 and m59, 165 s to 192 s each) and the two ``top-test`` rows (m28 and m29, 131 s and 134 s). ``make -k -j2 mutants-prove`` took 21 minutes 7 seconds, nearly all of it the large-build proof of m41 up to its limit, and failed on that proof. Run alone with a limit of 2,100 s, the same proof passed in 1,843 s. The limit of ``make mutants-prove`` is listed in the README's known issues. On commit 4c018c6, ``mutants.py prove ID --jobs 2`` proved m62 equivalent again (12 minutes), because the rework of the deinterleaver walk changed its module, and m63 as well (15 minutes). The eqy proofs of m09 and m25 were not run again.
 
 Three of rows m32 to m41 first failed in ways that were not a kill. The LLR ingest test waited for ever on ``tready`` and on an active fill, and its random owed run was bounded by a cycle counter that does not advance there, so m32, m34 and m39 timed out after reporting errors. The test now fails after 100,000 cycles of either wait and counts its own loop steps. The core slice test did not check the wake-up latency, so m33 survived. It now fails when a core leaves ``StWaking`` after fewer than two cycles. The file-list rewrite for copied RTL turned the slice test's define into a path, so ``core-slice`` could not run on a mutant until the Makefile left define lines alone.
 

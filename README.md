@@ -90,7 +90,7 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level run, from random contents, version 1.1 (commit dc2793a) | 90% | 98.9% of lines and 98.3% of branches over both builds, every unit at 97.8% of lines or more (98.9% and 98.2% from the top-level runs alone); 17 of 17 cover points hit | `make coverage` |
-| mutants, version 1.1 (commit 4c018c6) | every one killed, proved equivalent or waived (at most two) | 68 rows: 58 killed, 8 proved equivalent and 2 waived. m41 is proved at the small build only (see the known issues). | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
+| mutants, version 1.1 (commit 4c018c6) | every one killed, proved equivalent or waived (at most two) | 68 rows: 58 killed, 8 proved equivalent and 2 waived. The large-build proof of m41 needs more than the target's time limit (see the known issues). | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
 | small build after synthesis, slow corner, 2,604 ps | no negative slack, and at least 100 ps in the plain report | +185 ps in the plain report, 0 ps on the synthesis tool's layout estimate, 548,510 cells | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps | as above | +173 ps in the plain report, 0 ps on the layout estimate, 2,054,149 cells | `make synth TOP=cb_top SYNTH_BUILD=large` |
 | synthesized netlists of both builds, from X in the simulator | pass top-level tests and leave reset with every control output known | small: `smoke`, `dci`, `reset` and `regs` pass; large: `smoke`, `reset` and `regs` pass; every testbench line about the tests equal to the RTL run; the 14 control outputs known from the fourth edge after each of 8 (small) and 7 (large) resets | `make netlist-sim` |
@@ -151,4 +151,4 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | Version 1.1 has no layout (`make pnr`) and no netlist simulation (`make netlist-sim`), so the sign-off of release 1.0 stands only for the DCI and PBCH logic, and the `cb_path` and `cb_core_slice` misses listed above carry over. | run time |
 | The 4-bit and 3-bit gaps of UCI codes to floating-point CA-SCL have not been measured at 20,000 frames a point. A first run of the UCI sweep (`make sweep-uci`) at 2,000 frames a point gave 0.03, 0.17 and 0.21 dB (4-bit) and 0.39, 0.45 and 0.57 dB (3-bit) for A = 16, E = 72 (parity-check code at N = 64), A = 200, E = 500 (CRC11 at N = 512) and A = 401, E = 1,151 (two segments), which is too few frames to state a gap. | run time |
 | The twelve mutant rows drawn over the lines of `cb_csr`, `cb_out` and the scheduler changed for UCI jobs (m63 to m74) all fell on `cb_out` and the scheduler, so no row lies on the UCI lines of `cb_csr`. No row lies on the lines of the later rework of the deinterleaver walk, the quantizer's boundary products and the path CRC either. | no draw over those lines yet |
-| The miter proof of mutant m41 at the large build's parameters (4 cores, 16 reorder entries) has not finished within its 1,200 s limit since the reorder buffer took its UCI logic, so `make mutants-prove` fails on it and m41 is proved equivalent at the small build only. The scheduler miter also ties off the reorder buffer's payload read port and does not compare `pay_data_o`. | proof run time |
+| The miter proof of mutant m41 at the large build's parameters (4 cores, 16 reorder entries) takes 1,843 s since the reorder buffer took its UCI logic (`scripts/mutants.py prove m41 --timeout 2100`), beyond the 1,200 s limit of `make mutants-prove`, which therefore fails on it. The scheduler miter also ties off the reorder buffer's payload read port and does not compare `pay_data_o`. | proof run time |
