@@ -800,7 +800,7 @@ The table has 68 rows. On commit 4c018c6, ``make mutants`` gave every row its re
    * - m37 proof and control
      - equivalent in 2 s, control difference found in 3 s
    * - m41 proof at the small build, at the large build, and control
-     - equivalent in 65 s, undecided at the 1,200 s limit (equivalent in 1,843 s with ``mutants.py prove m41 --timeout 2100``), control difference found in 27 s
+     - equivalent in 65 s, and in 1,843 s with ``mutants.py prove m41 --timeout 2100`` after it was undecided at the former 1,200 s limit of ``make mutants-prove``, which now gives m41 2,700 s (``MUTANT_PROVE_TIMEOUT_m41``), control difference found in 27 s
    * - m64 proof and control
      - equivalent in 54 s, control difference found in 7 s
    * - m68 proof and control

@@ -33,8 +33,13 @@ MUTANT_PROOFS := m37 m41 m64 m68
 mutants-prove: $(addprefix mutants-prove-,$(MUTANT_PROOFS)) $(addprefix mutants-control-,$(MUTANT_PROOFS))
 	@echo "mutants-prove: $(words $(MUTANT_PROOFS)) proved equivalent, $(words $(MUTANT_PROOFS)) controls caught"
 
+# Time limit of each proof in seconds. The large-build miter of m41 took 1,843 s on a loaded
+# machine once the reorder buffer carried its UCI flags.
+MUTANT_PROVE_TIMEOUT ?= 1200
+MUTANT_PROVE_TIMEOUT_m41 ?= 2700
+
 $(addprefix mutants-prove-,$(MUTANT_PROOFS)): mutants-prove-%:
-	$(PYTHON) $(MUTANT_SCRIPT) prove $*
+	$(PYTHON) $(MUTANT_SCRIPT) prove $* --timeout $(or $(MUTANT_PROVE_TIMEOUT_$*),$(MUTANT_PROVE_TIMEOUT))
 
 $(addprefix mutants-control-,$(MUTANT_PROOFS)): mutants-control-%:
 	$(PYTHON) $(MUTANT_SCRIPT) prove $* --control
