@@ -7,13 +7,19 @@ PNR_BUILD ?= default
 PNR_CORES ?= 2
 EQ_WALL_S ?= 1800
 
-# Largest flat design that eqcheck takes, 2^27 unless a unit needs more (2^30 at most).
-# The reference of cb_path with the UCI logic is 187,266,729 by its count, so it gets 2^28.
-EQ_MAX_SIZE_cb_path = 268435456
+# Largest flat design that eqcheck takes, 2^27 unless a unit needs more (2^30 at most)
 EQ_MAX_SIZE ?= $(or $(EQ_MAX_SIZE_$(PNR_UNIT)),134217728)
 
-# Memory cap of eqcheck in GB, none unless given. On a shared machine the check of
-# cb_path at 2^28 grew past 15 GB, so give a cap there to end it without an answer.
+# Modules that synthesis keeps in place and that are proved apart from the rest of a unit.
+# The reference of cb_path is 187,268,089 by the count of eqcheck, and of that its
+# cb_path_mem alone is 178,387,292, because gatesyn ref writes each of its 594 reads of
+# copy_q[ptr_q[p][g]] as a shift of all 4,160 bits to 520. At 2^28 the check took more than
+# 15 GB. With cb_path_mem as a box the rest is 8,884,404.
+PNR_APART_cb_path = cb_path_mem
+PNR_APART ?= $(PNR_APART_$(PNR_UNIT))
+
+# Memory cap of eqcheck in GB, none unless given, so that a check on a shared machine
+# ends without an answer instead of taking the machine's memory
 EQ_RSS_GB ?=
 
 PNR_ROOT = $(abspath $(BUILD_DIR))/pnr
@@ -27,7 +33,7 @@ pnr_eq = $(pnr_dir)/eq
 # Findings that leave an x in the reference
 EQ_X_FINDINGS = ^(x|undriven|full_case|parallel_case)[[:space:]]
 
-.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equivalence
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equivalence pnr-eq-rtl pnr-eq-routed pnr-eq-module
 
 # Every unit in turn, one layout at a time, then the summary
 pnr: tools-check
@@ -70,7 +76,7 @@ pnr-unit:
 # Synthesis with the inner stages kept for the equivalence checker
 pnr-synth:
 	@echo "pnr: $(PNR_UNIT) synthesis"
-	@SYN_STAGES=$(pnr_eq)/stages $(MAKE) --no-print-directory synth \
+	@SYN_STAGES=$(pnr_eq)/stages SYN_KEEP='$(PNR_APART)' $(MAKE) --no-print-directory synth \
 	  TOP=$(PNR_UNIT) SYNTH_BUILD=$(PNR_BUILD) SYN_THREADS=$(PNR_CORES) > $(pnr_dir)/synth.log 2>&1 \
 	  || { tail -20 $(pnr_dir)/synth.log >&2; exit 1; }
 	@grep -h "FLOW-040" $(pnr_dir)/synth.log || true
@@ -92,15 +98,48 @@ pnr-layout:
 	@echo "pnr: $(PNR_UNIT) checking the final reports"
 	@$(PYTHON) syn/pnr_check.py --work $(pnr_dir) --nickname $(pnr_nickname)
 
-# Equivalence of the routed netlist with the RTL, run in its own real folder
+# Equivalence of the routed netlist with the RTL. Where modules are kept apart, the proof has
+# three kinds of part: the routed netlist against the synthesized one register by register,
+# the synthesized netlist with the kept modules as boxes against the RTL, and each kept
+# module against its own RTL by a sequential miter. The unit passes only if every part does.
+PNR_EQ_PARTS ?= $(pnr_eq)/parts.txt
+pnr_eq_parts = $(if $(strip $(PNR_APART)),routed rtl $(addprefix module-,$(PNR_APART)),rtl)
+
 pnr-equivalence:
-	@echo "pnr: $(PNR_UNIT) equivalence of the routed netlist"
-	@rm -f $(pnr_dir)/equivalence.txt
+	@echo "pnr: $(PNR_UNIT) equivalence of the routed netlist, parts: $(pnr_eq_parts)"
+	@rm -f $(pnr_dir)/equivalence.txt $(PNR_EQ_PARTS)
+	@for part in $(pnr_eq_parts); do \
+	  case $$part in \
+	    module-*) $(MAKE) --no-print-directory pnr-eq-module PNR_EQ_MODULE=$${part#module-} ;; \
+	    *) $(MAKE) --no-print-directory pnr-eq-$$part ;; \
+	  esac \
+	    || { test -f $(PNR_EQ_PARTS) && grep -q "^$$part " $(PNR_EQ_PARTS) \
+	         || echo "$$part fail" >> $(PNR_EQ_PARTS); }; \
+	done; \
+	passed=$$(grep -c ' pass$$' $(PNR_EQ_PARTS) || true); \
+	sed 's/^/pnr: $(PNR_UNIT) equivalence part /' $(PNR_EQ_PARTS); \
+	if [ "$$passed" -eq $(words $(pnr_eq_parts)) ] && [ $$(wc -l < $(PNR_EQ_PARTS)) -eq $(words $(pnr_eq_parts)) ]; then \
+	  echo "pass" > $(pnr_dir)/equivalence.txt; \
+	  echo "pnr: $(PNR_UNIT) routed netlist equivalent to the RTL"; \
+	else \
+	  echo "fail $$(grep -v ' pass$$' $(PNR_EQ_PARTS) | head -1)" > $(pnr_dir)/equivalence.txt; \
+	  echo "pnr: $(PNR_UNIT) equivalence FAILED ($$(cat $(pnr_dir)/equivalence.txt))" >&2; \
+	  exit 1; \
+	fi
+
+# The netlist against the RTL, run in its own real folder: the routed netlist, or where modules
+# are kept apart, the synthesized netlist with the kept modules taken out as boxes
+pnr_eq_net = $(if $(strip $(PNR_APART)),$(pnr_netlist),$(pnr_results)/6_final.v)
+
+pnr-eq-rtl:
+	@echo "pnr: $(PNR_UNIT) equivalence part rtl: $(notdir $(pnr_eq_net)) against the RTL"
+	@mkdir -p $(pnr_eq)/in
 	@$(SYN) ref --top $(PNR_UNIT) $(addprefix -G ,$(PARAMS_$(PNR_BUILD))) \
-	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+	  $(addprefix --lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) $(addprefix --blackbox ,$(PNR_APART)) \
 	  --findings $(pnr_eq)/in/findings.txt -o $(pnr_eq)/in/ref.v -F $(RTL_LIST) \
-	  > $(pnr_eq)/ref.log 2>&1 || { tail -20 $(pnr_eq)/ref.log >&2; echo "fail reference" > $(pnr_dir)/equivalence.txt; exit 1; }
-	@cp $(pnr_results)/6_final.v $(pnr_eq)/in/net.v
+	  > $(pnr_eq)/ref.log 2>&1 || { tail -20 $(pnr_eq)/ref.log >&2; echo "rtl fail reference" >> $(PNR_EQ_PARTS); exit 1; }
+	@$(PYTHON) syn/eq_boxes.py $(pnr_eq_net) $(pnr_eq)/in/net.v --top $(PNR_UNIT) $(PNR_APART) \
+	  || { echo "rtl fail boxes" >> $(PNR_EQ_PARTS); exit 1; }
 	@if grep -Eq '$(EQ_X_FINDINGS)' $(pnr_eq)/in/findings.txt; then x_rule=dont_care; else x_rule=free; fi; \
 	{ \
 	  echo "input_paths:"; \
@@ -124,13 +163,78 @@ pnr-equivalence:
 	echo "pnr: $(PNR_UNIT) job file $(pnr_eq)/job.yaml (golden_x: $$x_rule)"
 	@cd $(pnr_eq) && rc=0 && $(EQ) --config job.yaml > run.log 2>&1 || rc=$$?; \
 	grep -h "Verdict" run.log || tail -5 run.log; \
-	if [ $$rc -eq 0 ]; then \
-	  echo "pass" > $(pnr_dir)/equivalence.txt; \
-	  echo "pnr: $(PNR_UNIT) routed netlist equivalent to the RTL"; \
+	if [ $$rc -eq 0 ]; then echo "rtl pass" >> $(PNR_EQ_PARTS); else echo "rtl fail exit $$rc" >> $(PNR_EQ_PARTS); exit 1; fi
+
+# The routed netlist against the synthesized one, register by register from the first clock
+pnr_eq_routed = $(pnr_eq)/routed
+
+pnr-eq-routed:
+	@echo "pnr: $(PNR_UNIT) equivalence part routed: 6_final.v against the synthesized netlist"
+	@rm -rf $(pnr_eq_routed)
+	@mkdir -p $(pnr_eq_routed)/in
+	@cp $(pnr_netlist) $(pnr_eq_routed)/in/synth.v
+	@cp $(pnr_results)/6_final.v $(pnr_eq_routed)/in/net.v
+	@{ \
+	  echo "input_paths: ['in/synth.v', 'in/net.v']"; \
+	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
+	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) | sed 's/, $$//')]"; \
+	  echo "registers: paired"; \
+	  echo "mode: strict"; \
+	  echo "clock: ['$(CLOCK_PORT)']"; \
+	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  if [ -n "$(EQ_RSS_GB)" ]; then echo "budget_rss_gb: $(EQ_RSS_GB)"; fi; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eq.log'"; \
+	} > $(pnr_eq_routed)/job.yaml
+	@cd $(pnr_eq_routed) && rc=0 && $(EQ) --config job.yaml > run.log 2>&1 || rc=$$?; \
+	grep -h "Verdict" run.log || tail -5 run.log; \
+	if [ $$rc -eq 0 ]; then echo "routed pass" >> $(PNR_EQ_PARTS); else echo "routed fail exit $$rc" >> $(PNR_EQ_PARTS); exit 1; fi
+
+# A kept module against its RTL: a miter from the open synthesis tools, proved by ABC from
+# every register at zero, because the reference of eqcheck is too large for it. A pass is
+# kept with the digest of its inputs (the module's netlist, the RTL, the script and the
+# libraries), and taken again while the digest is the same, since the proof takes long.
+YOSYS ?= yosys
+YOSYS_ABC ?= yosys-abc
+PNR_EQ_MODULE ?=
+pnr_eq_module = $(pnr_eq)/module/$(PNR_EQ_MODULE)
+rtl_sources = $(addprefix rtl/,$(shell sed -e 's:\s*//.*$$::' -e '/^\s*$$/d' -e '/^+incdir+/d' $(RTL_LIST)))
+rtl_includes = $(sort $(wildcard rtl/include/*))
+
+pnr-eq-module:
+	@test -n "$(PNR_EQ_MODULE)" || { echo "error: set PNR_EQ_MODULE" >&2; exit 1; }
+	@echo "pnr: $(PNR_UNIT) equivalence part module-$(PNR_EQ_MODULE): sequential miter"
+	@mkdir -p $(pnr_eq_module)
+	@$(PYTHON) syn/eq_boxes.py $(pnr_netlist) $(pnr_eq_module)/net.v.new --only $(PNR_EQ_MODULE) \
+	  || { echo "module-$(PNR_EQ_MODULE) fail netlist" >> $(PNR_EQ_PARTS); exit 1; }
+	@cd $(pnr_eq_module) && sha256sum net.v.new > inputs.new && \
+	  (cd $(CURDIR) && sha256sum $(rtl_sources) $(rtl_includes) syn/eq_module.tcl $(SYN_CELL_LIBS)) >> inputs.new
+	@cd $(pnr_eq_module) && if [ -f inputs.sha256 ] && cmp -s inputs.new inputs.sha256 && [ -f prove.log ] \
+	  && grep -q "Networks are equivalent" prove.log && grep -qx "pass" verdict.txt 2>/dev/null; then \
+	  rm -f net.v.new inputs.new; \
+	  echo "pnr: $(PNR_UNIT) module-$(PNR_EQ_MODULE) inputs unchanged, taking the pass of $$(date -r prove.log -u '+%F %T UTC')"; \
+	  echo "module-$(PNR_EQ_MODULE) pass" >> $(PNR_EQ_PARTS); \
+	  exit 0; \
+	fi; \
+	rm -f miter.aig miter.log prove.log verdict.txt inputs.sha256; \
+	mv net.v.new net.v; mv inputs.new inputs.sha256; \
+	echo "pnr: $(PNR_UNIT) building the miter in $(pnr_eq_module)"; \
+	EQ_MODULE=$(PNR_EQ_MODULE) EQ_NETLIST=$(pnr_eq_module)/net.v EQ_MITER=$(pnr_eq_module)/miter.aig \
+	  EQ_INCLUDES='$(abspath rtl/include)' EQ_SOURCES='$(abspath $(rtl_sources))' \
+	  EQ_LIBS='$(SYN_CELL_LIBS)' \
+	  $(YOSYS) -c $(CURDIR)/syn/eq_module.tcl > miter.log 2>&1 \
+	  || { tail -20 miter.log >&2; echo "module-$(PNR_EQ_MODULE) fail miter" >> $(PNR_EQ_PARTS); exit 1; }; \
+	echo "pnr: $(PNR_UNIT) proving the miter"; \
+	rc=0; timeout $(EQ_WALL_S) $(YOSYS_ABC) -c "read_aiger miter.aig; print_stats; dprove -v" > prove.log 2>&1 || rc=$$?; \
+	grep -E "Networks are|NOT EQUIVALENT|UNDECIDED" prove.log | tail -3; \
+	if [ $$rc -eq 0 ] && grep -q "Networks are equivalent" prove.log; then \
+	  echo "pass" > verdict.txt; \
+	  echo "module-$(PNR_EQ_MODULE) pass" >> $(PNR_EQ_PARTS); \
 	else \
-	  echo "fail exit $$rc" > $(pnr_dir)/equivalence.txt; \
-	  echo "pnr: $(PNR_UNIT) equivalence FAILED (exit $$rc)" >&2; \
-	  exit 1; \
+	  echo "fail exit $$rc" > verdict.txt; \
+	  echo "module-$(PNR_EQ_MODULE) fail exit $$rc" >> $(PNR_EQ_PARTS); exit 1; \
 	fi
 
 # Equivalence of a unit's synthesized netlist with the RTL of another file list, for a

@@ -69,6 +69,13 @@ if {[info exists ::env(SYN_PARAMS)]} {
   }
 }
 read_rtl -top $top {*}$options {*}$files
+
+# Keep the named modules in place with the ports of the text, so that each can be
+# checked for equivalence apart from the rest of the unit
+if {[info exists ::env(SYN_KEEP)] && [string trim $::env(SYN_KEEP)] ne ""} {
+  puts "synth.tcl: keeping $::env(SYN_KEEP) in place"
+  set_keep_hierarchy -in_place {*}$::env(SYN_KEEP)
+}
 link_design $top
 read_sdc $sdc
 
