@@ -2,7 +2,7 @@
 
 Castlebar-SCL is a 5G NR downlink polar blind decoder in SystemVerilog. It decodes PDCCH candidates, PBCH and polar-coded UCI with CRC-aided successive-cancellation list decoding at list sizes 2, 4 and 8 on 4-bit (or 3-bit) LUT-quantized LLRs, for mother codes of up to 512 bits. A host posts jobs over AXI4-Lite, streams the LLRs of a monitoring occasion or of UCI codewords over AXI4-Stream, and receives one 32-byte record per candidate-size pair, or a header slot and up to seven payload slots per UCI codeword, in a ring in host memory.
 
-This is version 1.1, which adds UCI decoding to release 1.0. The identification register reads 0xCB5C0101 (block 0xCB5C, version 1.1), as `sw/cb_regs.h` and `doc/interface.rst` give it. The DCI and PBCH results, cycle counts and figures of release 1.0 are unchanged. The sign-off runs of version 1.1 (synthesis of both builds with the UCI logic, layout and netlist simulation) have not been run yet, and everything that version 1.1 does not meet is in the known-issues list at the end.
+This is version 1.1, which adds UCI decoding to release 1.0. The identification register reads 0xCB5C0101 (block 0xCB5C, version 1.1), as `sw/cb_regs.h` and `doc/interface.rst` give it. The DCI and PBCH results, cycle counts and figures of release 1.0 are unchanged. Both builds of version 1.1 were synthesized and simulated as netlists with the UCI logic, and every changed unit but the core slice was laid out. Everything that version 1.1 does not meet, the core slice's layout and the equivalence of `cb_path` among it, is in the known-issues list at the end.
 
 There are two builds of `cb_top`: the large build with four decoder cores, 144-unit LLR slots and 16 reorder entries, and the small build with one core, 64-unit slots and 4 reorder entries.
 
@@ -90,10 +90,10 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level run, from random contents, version 1.1 (commit 4d9dd93) | 90% | 98.9% of lines and 98.3% of branches over both builds, every unit at 97.8% of lines or more (98.9% and 98.3% from the top-level runs alone); 38 of 38 cover points hit | `make coverage` |
-| mutants, version 1.1 (commit 4c018c6) | every one killed, proved equivalent or waived (at most two) | 68 rows: 58 killed, 8 proved equivalent and 2 waived. The large-build proof of m41 needs more than the target's time limit (see the known issues). | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
-| small build after synthesis, slow corner, 2,604 ps | no negative slack, and at least 100 ps in the plain report | +185 ps in the plain report, 0 ps on the synthesis tool's layout estimate, 548,510 cells | `make synth TOP=cb_top SYNTH_BUILD=small` |
-| large build after synthesis, slow corner, 2,604 ps | as above | +173 ps in the plain report, 0 ps on the layout estimate, 2,054,149 cells | `make synth TOP=cb_top SYNTH_BUILD=large` |
-| synthesized netlists of both builds, from X in the simulator | pass top-level tests and leave reset with every control output known | small: `smoke`, `dci`, `reset` and `regs` pass; large: `smoke`, `reset` and `regs` pass; every testbench line about the tests equal to the RTL run; the 14 control outputs known from the fourth edge after each of 8 (small) and 7 (large) resets | `make netlist-sim` |
+| mutants, version 1.1 (commit 4c018c6) | every one killed, proved equivalent or waived (at most two) | 68 rows: 58 killed, 8 proved equivalent and 2 waived. The large-build proof of m41 took 1,843 s, beyond the former time limit of the proof target (see the known issues). | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
+| small build after synthesis, slow corner, 2,604 ps, version 1.1 (commit 4d9dd93) | no negative slack, and at least 100 ps in the plain report | +243 ps in the plain report, 14 ps on the synthesis tool's layout estimate, 712,530 cells (release 1.0: +185 ps, 548,510 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
+| large build after synthesis, slow corner, 2,604 ps, version 1.1 (commit 4d9dd93) | as above | +110 ps in the plain report, 4 ps on the layout estimate, 2,687,201 cells (release 1.0: +173 ps, 2,054,149 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| synthesized netlists of both builds, from X in the simulator, version 1.1 (commit 4d9dd93) | pass top-level tests and leave reset with every control output known | small: `smoke`, `dci`, `reset`, `regs`, `uci_alone` and `uci_reset` pass; large: `smoke`, `reset`, `regs`, `uci_segments` and `uci_reset` pass; every testbench line about the tests equal to the RTL run; the control outputs known on every checked edge after each of 13 (small) and 12 (large) resets | `make netlist-sim` |
 
 The requirements give no figure for UCI, so these are reported, not targets, apart from the deinterleaver's rate, which the specification sets. Decoder cycles count from the first operation to the result, as for DCI.
 
@@ -103,23 +103,26 @@ The requirements give no figure for UCI, so these are reported, not targets, apa
 | decoder cycles at L = 8, CRC11 code at N = 512 (A = 200, E = 500; A = 501, E = 512 with K_r = 512) | 618; 487 | `make core-uci-measure` |
 | decoder cycles at L = 8, parity-check code at N = 64 (A = 12, E = 64; A = 19, E = 56) | 133; 165 | `make core-uci-measure` |
 | deinterleaver, LLRs a cycle from the start to the stored values, every request granted (at least 4) | 7.95 at E_r = 8,192, 7.58 at 1,000, 5.00 at 100 and 2.91 at 32 | `make test-cb-front` |
-| RTL against the bit-exact model, 2,000 codewords at each of three UCI points (A = 12, E = 64; A = 200, E = 500; A = 401, E = 1,101 in two segments) with the ib4 sets | 0 mismatches over 8,000 segments, with 24,000 DCI frames also equal | `make core-agree` (commit bb82e24) |
-| UCI jobs at the ports, every record checked against the model | 13 tests pass on each build | `make top-uci`, and in CI `top-cov-uci` and `top-cov-ucilarge` |
+| gap of the bit-exact model to floating-point CA-SCL at 1% codeword error, 4-bit (3-bit), for A = 16, E = 72 (parity-check code at N = 64), A = 200, E = 500 (CRC11 at N = 512) and A = 401, E = 1,151 (two segments), 20,000 codewords a point | 0.19 (0.46), 0.21 (0.46) and 0.17 (0.52) dB; with LLRs 1 dB below the stated scale 0.21 (0.48), 0.21 (0.48) and 0.15 (0.38) dB, all within the DCI limits of 0.3 and 0.7 dB | `make sweep-uci SWEEP_THREADS=2` (commit 3b52731) |
+| RTL against the bit-exact model, 2,000 codewords of each of the three sweep codes with the ib4 and the ib3 sets, each at the model's 1% point | 0 mismatches over 16,000 segments | `make core-agree CORE_AGREE_POINTS= CORE_AGREE_JOBS=1` (commit 2ce3631) |
+| RTL against the bit-exact model, 2,000 codewords at each of three further UCI points (A = 12, E = 64; A = 200, E = 500; A = 401, E = 1,101 in two segments) with the ib4 sets | 0 mismatches over 8,000 segments, with 24,000 DCI frames also equal | `make core-agree` (commit bb82e24) |
+| UCI jobs at the ports, every record checked against the model | 13 tests pass on each build at seed 1, and in the simulator at seeds 2 and 3 (ten of them also at 4); 9 more tests outside the CI sets pass on each build | `make top-uci`, and in CI `top-cov-uci` and `top-cov-ucilarge`; `make top-uci-new`, `make top-uci-extra` |
 | record writer: no record over an unread slot, `RING_WR` never past an unacknowledged record | proved by k-induction at depth 3 with rings of 1, 4, 8 and 32,768 slots, all five covers reached | `make formal` (`formal-out-*`) |
 
 ## Implementation
 
-The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells (one core is about 490,000), so layout goes unit by unit. The table below gives the layouts at the slow (WC) and fast (BC) corners, on the release RTL except where it says otherwise. In every row every net is routed with no router DRC violation, and the equivalence checker proved the routed netlist equal to its RTL. `syn/README.rst` has the cell counts, run times and the clock-gate report.
+The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells (one core is about 490,000), so layout goes unit by unit. The table below gives the layouts at the slow (WC) and fast (BC) corners on the RTL of version 1.1 (commit 4d9dd93), except where it says otherwise. The repair steps of the flow keep a margin of 20 ps for setup and 8 ps for hold (16 ps for hold in `cb_tbl`). In every passing row every net is routed with no router DRC violation, and the equivalence checker proved the routed netlist equal to its RTL. `syn/README.rst` has the cell counts, run times, worst paths and the clock-gate report.
 
 | unit | size | setup slack WC | hold slack BC | make target |
 | --- | --- | --- | --- | --- |
-| `cb_csr`, `cb_llr_in`, `cb_sched`, `cb_tbl`, `cb_out` | full | 504 ps or more | 1.1 ps or more | `make pnr PNR_UNITS=<unit>` |
-| `cb_quant`, `cb_rrec`, `cb_plan` | full | 924 ps or more | 3.5 ps or more | `make pnr PNR_UNITS=<unit>` |
-| `cb_pe` (248,228 cells) | full | 236 ps | 4.1 ps | `make pnr PNR_UNITS=cb_pe` |
-| `cb_path` (248,819 cells) | full | -4.7 ps (missed, on an input path) | -0.2 ps (missed) | `make pnr PNR_UNITS=cb_path` |
-| `cb_core_slice` (one core with its clock gate, 493,447 cells) | full, on the RTL before the timing changes (e5aee86) | +152 ps | -2.16 ps (missed) | `make pnr PNR_UNITS=cb_core_slice` |
+| `cb_csr`, `cb_llr_in`, `cb_tbl`, `cb_out` | full | 417.8 ps or more | 2.8 ps or more | `make pnr PNR_UNITS=<unit>` |
+| `cb_sched` (small and large build parameters) | full | 859.6 ps and 443.0 ps | 6.1 ps and 7.1 ps | `make pnr PNR_UNITS=cb_sched`, with `PNR_BUILD=large` |
+| `cb_quant`, `cb_rrec`, `cb_plan` | full | 457.9 ps or more | 7.7 ps or more | `make pnr PNR_UNITS=<unit>` |
+| `cb_pe` (248,228 cells), release 1.0 RTL, which version 1.1 leaves as it was | full | 236 ps | 4.1 ps | `make pnr PNR_UNITS=cb_pe` |
+| `cb_path` (202,001 cells, `cb_path_mem` kept in place by synthesis) | full | 115.8 ps | 7.9 ps; every net routed, no router DRC violation, but the equivalence is not passed: the routed netlist is proved equal to the synthesized one and the synthesized one, `cb_path_mem` aside, to the RTL, while `cb_path_mem` is not proved | `make pnr PNR_UNITS=cb_path` |
+| `cb_core_slice` (one core with its clock gate, 493,447 cells), on the RTL before the timing changes of release 1.0 (e5aee86) | full | +152 ps | -2.16 ps (missed) | `make pnr PNR_UNITS=cb_core_slice` |
 
-`cb_core_slice` was laid out whole at full size once: every net routed, no router DRC violation, the routed netlist equal to its RTL, and the gated clock timed through its clock tree and the clock-gate cell (enable slack +1,688 ps setup, +335 ps hold). It misses hold at BC (see the known issues). `cb_top` has no layout.
+`cb_core_slice` was laid out whole at full size once: every net routed, no router DRC violation, the routed netlist equal to its RTL, and the gated clock timed through its clock tree and the clock-gate cell (enable slack +1,688 ps setup, +335 ps hold). It misses hold at BC, and it has no layout on the RTL of version 1.1 (see the known issues). `cb_top` has no layout.
 
 ## Building and testing
 
@@ -137,18 +140,22 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The false-alarm target is not shown for the 3-bit sets: the ratio is 1.00, but with 5 alarms over 1,200,000 candidates its 95% range reaches 4.35. The harness flags ib3 at AL 4, A = 12 (3 alarms against 1). | statistics |
 | Below a code's 1% point, at LLRs 1 dB smaller, the stop bits end many frames that would decode (at AL 8, A = 140, -3.5 dB, ib4 fails 97.6% of frames with termination on and 20.0% with it off). The calibration holds the allowance only at and above the 1% point, as specified, so a demapper with a larger scale error loses DCIs there. | calibration range |
 | The calibration used 300 frames a point, not 800, and its byte-for-byte repeat was run on the earlier threshold rule only (the boundaries and stop bits it gave are unchanged since). | calibration run time |
-| `cb_core_slice` misses hold at BC by 2.16 ps on 213 endpoints. It was laid out once, whole at full size, on the RTL before the timing changes (commit e5aee86), in 2 hours 42 minutes; a second attempt and a run on the release RTL did not fit. | layout run time |
-| `cb_path` misses its unit layout on the release RTL by 4.7 ps of setup at WC, on a path from its input `node_i` that the unit run charges the full 521 ps input delay of the SDC (the whole block meets that path by 173 ps in synthesis), and by 0.2 ps of hold at BC on a register loop. It was laid out once; a second run meant to add repair margins did not pass them to the flow's repair steps and repeated the first. | layout run time |
+| `cb_core_slice` misses hold at BC by 2.16 ps on 213 endpoints. It was laid out once, whole at full size, on the RTL before the timing changes of release 1.0 (commit e5aee86), in 2 hours 42 minutes. A second layout, on the RTL of version 1.1 with the repair margins (commit 3b52731), stopped in clock tree synthesis and was not repeated, so `cb_core_slice`, and `cb_core` within it, have no layout on the RTL of version 1.1. | layout run time (about three hours a run) |
+| `cb_path` meets setup and hold in its layout on the RTL of version 1.1 with the repair margins (115.8 ps at WC, 7.9 ps at BC), but its equivalence check does not pass. The whole unit is too large for the equivalence checker (its reference is 187 million units by the checker's count, 178 million of them in `cb_path_mem`, whose reads each select a whole row of the copy store), and a run at twice the default size ran out of its 8 GB budget. The check now runs in parts: the routed netlist against the synthesized one passes, and the synthesized netlist with `cb_path_mem` as a box against the RTL passes (1,476 s), but the part for `cb_path_mem`, a sequential miter proved by an open tool, has not finished, and on the smaller `cb_path_pen` that method gave no answer in 11 minutes. Release 1.0's layout missed by 4.7 ps of setup and 0.2 ps of hold. Storing the copy rows by segment first would likely bring `cb_path_mem` within the checker's size. | proof size; RTL not changed for it |
 | `cb_top` has no layout, and no DRC or LVS has been run with the PDK's rule decks. | layout run time, no ASAP7 sign-off deck in the flow |
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters. The timing changes to `cb_pe`, the path sequencer, `cb_plan_tree` and `cb_path_post` were checked by the tests and assertions only, not by `eq-rtl`. | proof run time, new ports |
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
-| The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset` and `regs` (small) and `smoke`, `reset` and `regs` (large). Only the 14 control outputs are checked for known values after reset, not the address and data outputs. | netlist simulation run time |
+| The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset`, `regs`, `uci_alone` and `uci_reset` (small) and `smoke`, `reset`, `regs`, `uci_segments` and `uci_reset` (large). Only the control outputs are checked for known values after reset, not the address and data outputs. No routed netlist and no run with timing from SDF has been simulated. | netlist simulation run time |
 | `.ci/run` takes 32 minutes 33 seconds on four jobs of an idle 8-core machine with version 1.1, above the half-hour aim, mostly because of the UCI sets, the core-level coverage build and the longer core sequence. | processor time of the new UCI tests |
 | The CI time pinned to two cores was not measured on the release commit or on version 1.1. `make ci` takes 120 minutes of processor time, so on two cores it cannot come under an hour. | processor time of the CI sets, and the time taken by the release runs |
+| `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, because routing took 5.5 ps of the 8.3 ps that the hold repair left. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
+| The layout check counts a net as routed when it has any wire, so an open inside a partly routed net would not be found. No PDK DRC or LVS was run on any unit. | no ASAP7 sign-off deck in the flow |
+| `make synth` and `make elab-large` of a unit other than `cb_top` at the large build need the unit's own parameter names in `PARAMS_large` on the command line. Only the layout flow takes them from `syn/pnr_units.mk`. | the builds are defined for `cb_top` |
+| Eight UCI tests (`TOP_TESTS_UCI_NEW`: the 8-slot ring, mixed segment statuses, staging corners, the `RING_STALL` level, the 16-bit wrap of the ring indices, `JOBS_DONE` against answered bursts and random UCI jobs) have passed in the simulator on both builds at several seeds (`make top-uci-new`), but they are not in the CI sets, because they have not run under Verilator and three of them take 90 to 237 s on the large build. `uci_commit_second`, which sweeps a commit across the second segment's dispatch as well, is outside CI for its run time (`make top-uci-extra`). | CI time |
+| The UCI tests do not apply two downlink rules to UCI jobs: that no record whose burst left before the expiry is ended, and the end-time bound of an abort. In the large build the abort test runs with one core online, so one segment decoded and the other ended is not reached with the segments on two cores. A two-segment codeword that is invalid only because K_r exceeds E_r is not tested, the record writer's harness simulations reset only at the start, and the host memory model checks for overwrites against the read index before a `RING_RD` write takes effect. The directed UCI tests draw nearly the same traffic at every seed; only `uci_random` depends on it. The timing of the `JOB_DONE` interrupt bit for a UCI job and a UCI job whose fill is owed are not tested. | test plan |
+| The large build's coverage sets miss three cover points of `cb_llr_in` (`OwedEviction`, `OrphanWhileWaiting` and `Overflow`), which only set A of the small build reaches, once each. A missed cover point does not fail `make coverage`. | test plan |
 | UCI codewords whose N would be 1,024 are reported invalid, so the largest A that decodes is 1,002 (two segments of 501 payload bits). | N = 1,024 uplink codes are the next feature |
 | The deinterleaver takes 8 LLRs a cycle in its walk, but short segments carry its fixed latency: from the start to the stored values, E_r = 32 takes 11 cycles (2.9 LLRs a cycle) and E_r = 100 takes 20 (5.0), against at least 4 a cycle averaged over a codeword. Longer segments reach 7.6 (E_r = 1,000) and 7.95 (E_r = 8,192). | gather latency and the walk's three pipeline stages |
-| Synthesis of the decoder core with the UCI logic misses the plain report by 112 ps on the loop of the deinterleaver walk in one run of `make synth TOP=cb_core`, while the same walk met it by 115 and 169 ps in two other runs. Both builds of `cb_top` were synthesized (small +182 ps, large +147 ps) only on an RTL whose scheduler did not yet carry the UCI fields, so synthesis removed the UCI logic, and they have not been synthesized with it. | the walk decides each group in the cycle it issues it; not yet changed |
-| Version 1.1 has no layout (`make pnr`) and no netlist simulation (`make netlist-sim`), so the sign-off of release 1.0 stands only for the DCI and PBCH logic, and the `cb_path` and `cb_core_slice` misses listed above carry over. | run time |
-| The 4-bit and 3-bit gaps of UCI codes to floating-point CA-SCL have not been measured at 20,000 frames a point. A first run of the UCI sweep (`make sweep-uci`) at 2,000 frames a point gave 0.03, 0.17 and 0.21 dB (4-bit) and 0.39, 0.45 and 0.57 dB (3-bit) for A = 16, E = 72 (parity-check code at N = 64), A = 200, E = 500 (CRC11 at N = 512) and A = 401, E = 1,151 (two segments), which is too few frames to state a gap. | run time |
+| Synthesis of the decoder core alone with the UCI logic (`make synth TOP=cb_core`) missed the plain report by 112 ps on the loop of the deinterleaver walk in one run and met it by 115 and 169 ps in two others. The walk now decides each group from registered lane checks (commit 49ce357), and both builds of `cb_top` meet the plain report with it (small +243 ps, large +110 ps), but `cb_core` and `cb_core_slice` were not synthesized alone again. The large build's 110 ps is only 10 ps above the 100 ps floor, on a path from a core's result flag to the table store's reference counts. | run time |
 | The twelve mutant rows drawn over the lines of `cb_csr`, `cb_out` and the scheduler changed for UCI jobs (m63 to m74) all fell on `cb_out` and the scheduler, so no row lies on the UCI lines of `cb_csr`. No row lies on the lines of the later rework of the deinterleaver walk, the quantizer's boundary products and the path CRC either. | no draw over those lines yet |
-| The miter proof of mutant m41 at the large build's parameters (4 cores, 16 reorder entries) takes 1,843 s since the reorder buffer took its UCI logic (`scripts/mutants.py prove m41 --timeout 2100`), beyond the 1,200 s limit of `make mutants-prove`, which therefore fails on it. The scheduler miter also ties off the reorder buffer's payload read port and does not compare `pay_data_o`. | proof run time |
+| The miter proof of mutant m41 at the large build's parameters (4 cores, 16 reorder entries) takes 1,843 s since the reorder buffer took its UCI logic (`scripts/mutants.py prove m41 --timeout 2100`), beyond the 1,200 s limit that `make mutants-prove` gives every proof. The target now gives m41 2,700 s, but the whole target has not been run again with that limit. The scheduler miter also ties off the reorder buffer's payload read port and does not compare `pay_data_o`. | proof run time |
