@@ -118,7 +118,7 @@ SYNTH_BUILD ?= $(firstword $(BUILDS))
 synth: tools-check
 	@echo "synth: $(TOP) ($(SYNTH_BUILD))"
 	@mkdir -p $(BUILD_DIR)/synth
-	$(call synth_run,$(TOP),$(PARAMS_$(SYNTH_BUILD)),$(RTL_LIST),$(SDC),$(BUILD_DIR)/synth/$(TOP)_$(SYNTH_BUILD)) \
+	CB_DESIGN=$(TOP) $(call synth_run,$(TOP),$(PARAMS_$(SYNTH_BUILD)),$(RTL_LIST),$(SDC),$(BUILD_DIR)/synth/$(TOP)_$(SYNTH_BUILD)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/$(TOP)_$(SYNTH_BUILD).log
 
 # Tests

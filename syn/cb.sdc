@@ -18,6 +18,13 @@ set_input_delay -min $input_delay_min -clock core_clk $data_inputs
 set_output_delay -max $output_delay_max -clock core_clk [all_outputs]
 set_output_delay -min $output_delay_min -clock core_clk [all_outputs]
 
-# rst_ni feeds only reset synchronizers, which assert it at once and release it
-# on the clock, so the pin itself is not timed.
-set_false_path -from [get_ports rst_ni]
+# Reset. At cb_top, rst_ni feeds only cb_reset_sync, which clears at once and releases
+# on the clock, so the pin is not timed there. In every other design rst_ni is the
+# synchronized reset on the asynchronous clear of the control registers, so it keeps the
+# port delays above and its release is timed by the recovery and removal checks.
+if {![info exists ::env(CB_DESIGN)]} {
+  error "cb.sdc: CB_DESIGN is not set, so the reset cannot be constrained"
+}
+if {$::env(CB_DESIGN) eq "cb_top"} {
+  set_false_path -from [get_ports rst_ni]
+}

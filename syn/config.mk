@@ -34,8 +34,9 @@ else
 $(error $(CB_TOP) has no parameters for build $(CB_BUILD) in syn/pnr_units.mk)
 endif
 
-# Constraints, the same file as synthesis
+# Constraints, the same file as synthesis, which reads the design's name
 export SDC_FILE = $(CB_ROOT)/syn/cb.sdc
+export CB_DESIGN = $(CB_TOP)
 
 # RAM macros behind cb_ram_sp and cb_ram_1r1w
 CB_MACROS = fakeram_256x128 fakeram7_256x32 fakeregfile_64x64

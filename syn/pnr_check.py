@@ -48,6 +48,7 @@ def read_signoff(path, problems):
         return figures
     patterns = (
         (r"corner (\S+) setup (\S+) hold (\S+)$", "corner"),
+        (r"corner (\S+) recovery (\S+) removal (\S+) pins (\d+)$", "reset"),
         (r"nets routed (\d+) unrouted (\d+)$", "nets"),
         (r"cells (\d+) macros (\d+)$", "cells"),
         (r"die (\S+) (\S+)$", "die"),
@@ -68,6 +69,16 @@ def read_signoff(path, problems):
                 fail(problems, f"corner {corner} given twice in {path.name}")
             figures[f"setup_{corner}"] = read_slack(setup, f"setup at {corner}", problems)
             figures[f"hold_{corner}"] = read_slack(hold, f"hold at {corner}", problems)
+        elif kind == "reset":
+            corner, recovery, removal, pins = match.groups()
+            if f"recovery_{corner}" in figures:
+                fail(problems, f"reset checks at {corner} given twice in {path.name}")
+            figures[f"reset_pins_{corner}"] = int(pins)
+            for side, text in (("recovery", recovery), ("removal", removal)):
+                if text == "none":
+                    fail(problems, f"no timed {side} path at {corner}")
+                else:
+                    figures[f"{side}_{corner}"] = read_slack(text, f"{side} at {corner}", problems)
         elif kind == "nets":
             figures["nets_routed"] = int(match.group(1))
             figures["nets_unrouted"] = int(match.group(2))
@@ -142,6 +153,23 @@ def check_unit(work, nickname):
             elif figures[key] < 0:
                 fail(problems, f"{side} slack {figures[key]:.2f} ps at {corner}")
 
+    # Check the reset release timed at both corners, within the worst setup and hold slack
+    for corner in CORNERS:
+        if figures.get(f"reset_pins_{corner}", 0) == 0:
+            fail(problems, f"no asynchronous reset pin timed at {corner}")
+        for side, within in (("recovery", "setup"), ("removal", "hold")):
+            key = f"{side}_{corner}"
+            if key not in figures:
+                fail(problems, f"no {side} slack at {corner}")
+                continue
+            print(f"pnr_check: {side} slack {figures[key]:.2f} ps at {corner}")
+            if figures[key] < 0:
+                fail(problems, f"{side} slack {figures[key]:.2f} ps at {corner}")
+            worst = figures.get(f"{within}_{corner}")
+            if worst is not None and worst > figures[key] + 0.001:
+                fail(problems, f"{within} slack at {corner} ({worst:.2f} ps) leaves out the "
+                     f"{side} slack ({figures[key]:.2f} ps)")
+
     # Check the clock gates against the synthesized netlist
     results = work / "results" / PLATFORM / nickname / VARIANT
     check_clock_gates(figures, results / "1_2_yosys.v", problems)
@@ -159,7 +187,7 @@ def check_unit(work, nickname):
         print(f"pnr_check: {nickname} FAILED ({len(problems)} problems)")
         return 1
     print(f"pnr_check: {nickname} passed: every net routed, no DRC violation, "
-          "no negative slack at " + " and ".join(CORNERS))
+          "no negative setup, hold, recovery or removal slack at " + " and ".join(CORNERS))
     return 0
 
 
@@ -173,7 +201,7 @@ def layout_folder(root, entry):
 
 def summarize(root, entries):
     header = ("unit", "build", "cells", "macros", "die um2", "setup WC", "hold WC", "setup BC",
-              "hold BC", "DRC", "layout", "equivalence", "time s")
+              "hold BC", "recovery WC", "removal BC", "DRC", "layout", "equivalence", "time s")
     rows = [header]
     status = 0
     for entry in entries:
@@ -192,8 +220,8 @@ def summarize(root, entries):
 
         row = (unit, build, value("cells"), value("macros"), value("die_area", 1),
                value("setup_WC", 1), value("hold_WC", 1), value("setup_BC", 1),
-               value("hold_BC", 1), value("drc"), figures.get("layout", "not run"), verdict,
-               seconds)
+               value("hold_BC", 1), value("recovery_WC", 1), value("removal_BC", 1), value("drc"),
+               figures.get("layout", "not run"), verdict, seconds)
         rows.append(row)
         if figures.get("layout") != "pass" or verdict != "pass":
             status = 1

@@ -11,6 +11,25 @@ foreach corner $::env(CORNERS) {
   puts $signoff [format "corner %s setup %.4f hold %.4f" $corner $setup $hold]
 }
 
+# Worst recovery and removal slack of the asynchronous clear and preset pins at each
+# corner. These checks are part of the setup and hold figures above, and are given apart
+# so that the check can tell that the reset release was timed.
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  set figures {}
+  foreach side {max min} {
+    set ends [find_timing_paths -to $async_pins -path_delay $side -corner $corner \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      lappend figures none
+    } else {
+      lappend figures [format "%.4f" [get_property [lindex $ends 0] slack]]
+    }
+  }
+  puts $signoff [format "corner %s recovery %s removal %s pins %d" $corner \
+    [lindex $figures 0] [lindex $figures 1] [llength $async_pins]]
+}
+
 # Count signal nets that have pins to join but no wire
 set block [ord::get_db_block]
 set routed 0
@@ -78,6 +97,8 @@ close $paths
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -format full_clock_expanded >> $paths_path
   report_checks -path_delay min -corner $corner -format full_clock_expanded >> $paths_path
+  report_checks -to $async_pins -path_delay min_max -corner $corner \
+    -format full_clock_expanded >> $paths_path
 }
 
 # Show the clock of a register behind each gate through the tree and the gate
