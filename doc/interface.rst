@@ -107,11 +107,11 @@ The AXI4 master uses a single ID, so it has no ID signals. Every burst is INCR (
 Clock, reset and quiescing
 --------------------------
 
-``rst_ni`` is the interface reset of all four interfaces, so the AXI peers and the stream source must be reset together with the block, as the AXI protocol requires. While ``rst_ni`` is low and for the two cycles of its synchronizer after it rises, no port accepts a transfer (every ready is low) and no valid is asserted. A transfer offered in the first cycle after that is taken normally.
+``rst_ni`` is the interface reset of all four interfaces, so the AXI peers and the stream source must be reset together with the block, as the AXI protocol requires. While ``rst_ni`` is low, and up to and including the third rising edge of ``clk_i`` after it rises, no port accepts a transfer (every ready is low) and no valid is asserted. A transfer offered from then on is taken normally, at the fourth edge at the earliest, on every port alike.
 
 A reset empties everything: the job queue, the LLR slots, the reorder buffer, the staged images and the set map, so every set reads as never loaded. The generation, the ring indices and every register return to their reset values.
 
-To reset the block while its peers keep running, first set ``CTRL.STOP``. From then on no record burst, table read burst or fill starts. Ones already started complete. When ``STATUS.IDLE`` reads 1, no AXI transaction is outstanding and no fill is in progress, and the reset can be applied. Decoding continues while ``STOP`` is set, and its records wait in the reorder buffer.
+To reset the block while its peers keep running, first set ``CTRL.STOP``. From then on no record burst, table read burst or fill starts. Ones already started complete. When ``STATUS.IDLE`` reads 1, the reset can be applied. Decoding continues while ``STOP`` is set, and its records wait to be written.
 
 LLR input
 ---------
@@ -131,6 +131,8 @@ A fill is the sequence of beats up to and including one with ``tlast``. Its tag 
      - The incomplete unit is dropped, the fill completes with its complete units, ``INPUT_ERROR`` and ``ERR_DETAIL.PARTIAL_UNIT`` are set.
    * - orphan fill
      - See Job binding below. The fill is dropped and its slot emptied, ``INPUT_ERROR`` and ``ERR_DETAIL.ORPHAN`` are set.
+
+A fill with more than ``SLOT_UNITS`` x 7 beats whose ``tlast`` is not on the last beat of a unit meets both of the first two cases, and both rows apply.
 
 A slot is emptied once every pair of the job bound to it has finished gathering its LLRs, or when it is dropped.
 
@@ -178,7 +180,7 @@ Registers are 32 bits wide at 4-byte aligned addresses. A register is written as
      - ``STATUS``
      - RO
      - 0x1
-     - [0] ``IDLE``, [6:4] jobs in the queue, [7] queue full, [8] table load busy, [9] any core busy, [10] records pending (in the reorder buffer or in flight), [11] the owed-fill list is not empty
+     - [0] ``IDLE``, 1 while no AXI4 master transaction is outstanding and no fill is in progress, whatever jobs, decodes or records are pending, [6:4] jobs in the queue, [7] queue full, [8] table load busy, [9] any core busy, [10] records pending, each from the dispatch of its pair (or the report of an invalid or skipped pair) until the write response of the last burst that holds it, [11] the owed-fill list is not empty
    * - 0x0010
      - ``IRQ_STATUS``
      - W1C
@@ -313,12 +315,12 @@ Registers are 32 bits wide at 4-byte aligned addresses. A register is written as
      - staging window
      - WO
      - see below
-     - job staging, reads return 0
+     - job staging, reads get OKAY and return 0
    * - 0x1800 to 0x1BFC
      - codeword window
      - WO
      - see below
-     - UCI codeword staging, reads return 0
+     - UCI codeword staging, reads get OKAY and return 0
 
 Job staging and the doorbell
 ----------------------------
@@ -356,7 +358,7 @@ You write a job into the staging window and then write ``DOORBELL``. The job kin
      - ``UCI_CW1[c]``
      - [10:0] payload size A (12 to 1,706)
 
-The header, size and RNTI words keep their values across doorbells, so you only rewrite what changes. Candidate and codeword words are consumed by each doorbell: every candidate below the candidate count of a downlink job, and both words of every codeword below the codeword count of a UCI job, must be written after the previous doorbell. While the queue holds four jobs, a write to the staging or codeword window is not performed and gets SLVERR.
+The header, size and RNTI words keep their values across doorbells, so you only rewrite what changes. Candidate and codeword words are consumed by each doorbell: every candidate below the candidate count of a downlink job, and both words of every codeword below the codeword count of a UCI job, must be written after the previous doorbell. A write to an offset of the staging window that holds no word (0x100C, and 0x1040 to 0x13FC) is ignored and gets OKAY. While the queue holds four jobs, a write anywhere in the staging or codeword window is not performed and gets SLVERR.
 
 A doorbell is refused with SLVERR, nothing is queued and ``IRQ_STATUS.DOORBELL_REFUSED`` is set in the cases below. When several apply, the first in the list gives the ``JOB_STATUS`` result and the ``ERR_DETAIL`` bit.
 
@@ -461,7 +463,7 @@ A slot bound to an expired job is emptied once every gather of its dispatched pa
 
 * Fills are matched to jobs in order. The fills with fill tag F that no job has bound, in arrival order, belong to the claims on F in order, where the claims are the queued jobs that name F and have not bound a fill, together with the expired jobs that had not, in doorbell order.
 * A fill whose claim is an expired job is dropped without an error. If it is complete in a slot when the job expires, the slot is emptied. If it is arriving, or arrives later, it is taken up to ``tlast`` and dropped. Its first beat waits for a free slot like that of any other fill, but the fill is never stored, so the slot stays free.
-* An expired claim whose fill has not arrived is kept on the owed-fill list, which holds four claims. A doorbell that names a fill tag on the list is refused. ``STATUS`` bit 11 is set while the list is not empty. A write of ``OWED_CLEAR`` empties the list, and the fills that its claims would have dropped are then handled as if the expired jobs had never been posted. An expiry that would need a fifth claim evicts the oldest one, and the fills of its tag are then handled as if its job had never been posted, as after ``OWED_CLEAR``. The claims on that tag that were behind the evicted one each move up one fill.
+* An expired claim whose fill has not arrived is kept on the owed-fill list, which holds four claims. A doorbell that names a fill tag on the list is refused. ``STATUS`` bit 11 is set while the list is not empty. A write of ``OWED_CLEAR`` empties the list, and the fills that its claims would have dropped are then handled as if the expired jobs had never been posted. An expiry that would need a fifth claim evicts the oldest one, and the fills of its tag are then handled as if its job had never been posted, as after ``OWED_CLEAR``. The claims on that tag that were behind the evicted one each move up one fill. A fill whose first beat was taken in or before the cycle in which the clear or the eviction is performed is still dropped whole.
 
 Core drain
 ----------
@@ -487,7 +489,7 @@ Each core is online, draining, offline or waking, as ``CORE_STATUS`` shows. Pair
      - its ``CORE_ONLINE`` bit is set while offline
      - has its clock running again, and becomes online when its own clock has acknowledged the wake-up, a few cycles later
 
-A core whose bit is cleared again while waking becomes online and then draining. The bit may change in any cycle, and no pair or result is lost or reordered by any sequence of changes. With every core offline, jobs wait in the queue and their deadlines still run.
+A core whose bit is cleared again while waking becomes online and then draining. The bit may change in any cycle, and no pair or result is lost or reordered by any sequence of changes. With every core offline, valid pairs wait for a core, and so do the pairs behind them, because pairs leave in order. A job of invalid pairs alone still completes when no valid pair waits ahead of it. Deadlines keep running.
 
 Table sets
 ----------
@@ -495,7 +497,7 @@ Table sets
 The table store holds 20 banks of one image each. Sixteen sets can be mapped to banks, and a set that has never been committed is unmapped.
 
 Loading
-   You write the image address to ``TBL_ADDR_LO`` and ``TBL_ADDR_HI`` and the target set to ``TBL_LOAD``. If a load is in progress the write gets SLVERR and is ignored. If no bank is free (unmapped, not staged and not held by an in-flight decode), the write gets SLVERR, ``TBL_STATUS.NO_BANK`` is set and nothing starts. Otherwise ``BUSY`` is set and the image is read in bursts of 16 beats. A read response other than OKAY on any beat, or a CRC-32 mismatch, fails the load: the bank is returned, ``READ_ERROR`` or ``CRC_ERROR`` is set, and ``IRQ_STATUS.TABLE_ERROR`` is raised with ``ERR_DETAIL.TABLE_READ`` or ``TABLE_CRC``. A passing image becomes the staged image of its set, replacing and returning any earlier staged image of that set, and ``LAST_OK`` and ``IRQ_STATUS.TABLE_LOADED`` are set. A failed load leaves an earlier staged image in place. ``LAST_OK``, ``READ_ERROR``, ``CRC_ERROR`` and ``NO_BANK`` describe the last load request and clear at the next one.
+   You write the image address to ``TBL_ADDR_LO`` and ``TBL_ADDR_HI`` and the target set to ``TBL_LOAD``. If a load is in progress the write gets SLVERR and is ignored. If no bank is free (unmapped, not staged and not held by an in-flight decode), the write gets SLVERR, ``TBL_STATUS.NO_BANK`` is set and nothing starts. Otherwise ``BUSY`` is set and the image is read in bursts of 16 beats. Every burst reads from the address that ``TBL_ADDR_LO`` and ``TBL_ADDR_HI`` held when the ``TBL_LOAD`` write was performed, so you can write the next image's address while a load runs. A read response other than OKAY on any beat, or a CRC-32 mismatch, fails the load: the bank is returned, ``READ_ERROR`` or ``CRC_ERROR`` is set, and ``IRQ_STATUS.TABLE_ERROR`` is raised with ``ERR_DETAIL.TABLE_READ`` or ``TABLE_CRC``. A passing image becomes the staged image of its set, replacing and returning any earlier staged image of that set, and ``LAST_OK`` and ``IRQ_STATUS.TABLE_LOADED`` are set. A failed load leaves an earlier staged image in place. ``LAST_OK``, ``READ_ERROR``, ``CRC_ERROR`` and ``NO_BANK`` describe the last load request and clear at the next one.
 
 Commit
    A write to ``TBL_COMMIT`` maps every set in the mask that has a staged image to its staged bank, in one cycle. It also copies the 15 boundary shadows to the active boundaries and increments the generation by 1 (modulo 2^16), whatever the mask. A bank replaced by a commit returns to the free pool once no decode dispatched before the commit still uses it. A decode holds every bank that its snapshot maps, from its dispatch until the last beat of its result is taken, whichever set it chooses. A pair that its core ends without a decode (no-table, stopped or aborted) holds them until its one-beat result is taken, and an invalid or skipped pair is never dispatched and holds none. If that is in cycle t, a ``TBL_LOAD`` write performed in cycle t + 2 or later no longer counts the banks as held by that decode, while one performed in cycle t + 1 still does. A load that is in progress at the commit is not affected and stages when it finishes.
@@ -826,7 +828,7 @@ The block keeps an issue index, which advances when a burst's address is accepte
 Interrupts
 ----------
 
-``irq_o`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. Event bits are set in the cycle of their event and stay set until you write 1 to them. An event in the same cycle as your clearing write leaves the bit set. ``RING_THRESH`` and ``RING_STALL`` are levels that follow their conditions (see Writing the ring), and writes do not change them.
+``irq_o`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. Event bits are set in the cycle of their event and stay set until you write 1 to them. An event in or after the cycle in which your clearing write is performed leaves the bit set. A register write is performed at the earliest in the cycle after both its address and its data have been accepted, and the events of a record write response (``JOB_DONE``, ``WRITE_ERROR``) count in the cycle after that response. ``RING_THRESH`` and ``RING_STALL`` are levels that follow their conditions (see Writing the ring), and writes do not change them.
 
 Requests that meet
 ------------------
