@@ -451,7 +451,7 @@ Rank and result
 Reset and clock
 ---------------
 
-``rst_ni`` is asserted asynchronously and released through ``cb_reset_sync``, two flip-flops on ``clk_i``, and the synchronized reset goes to every unit. Every control register has an asynchronous reset, while memories and data registers that are qualified by a reset valid bit have none. After the release, ``cb_csr`` raises its ready signals one cycle later and ``cb_llr_in`` raises ``tready`` one cycle later, and ``cb_tbl`` and ``cb_out`` start no transfer until they are asked to. The SDC declares ``rst_ni`` a false path, because it feeds only the synchronizer.
+``rst_ni`` is asserted asynchronously and released through ``cb_reset_sync``, two flip-flops on ``clk_i``, and the synchronized reset goes to every unit. Every control register has an asynchronous reset, while memories and data registers that are qualified by a reset valid bit have none. After the release, ``cb_csr`` raises its ready signals one cycle later and ``cb_llr_in`` raises ``tready`` one cycle later, and ``cb_tbl`` and ``cb_out`` start no transfer until they are asked to. At ``cb_top`` the SDC declares ``rst_ni`` a false path, because there it feeds the synchronizer alone. A unit synthesized or laid out on its own takes the synchronized reset on ``rst_ni``, so its pin keeps the input delays of the other ports and its release is timed by the recovery and removal checks of the registers that it clears.
 
 The block has one clock. Each core slice gates it for its own core through ``cb_clock_gate``, whose synthesis view is the ASAP7 clock-gate cell. A reset opens every gate, and the drain state and the gate enable are registers on the free clock. The test enable of the gate is tied low.
 
