@@ -139,7 +139,7 @@ A slot is emptied once every pair of the job bound to it has finished gathering 
 Job binding
 -----------
 
-A job waits at the head of the queue until a complete fill with the job's fill tag is in a slot. It then binds that fill (the older one if both slots hold the tag) and becomes active. A complete, unbound fill is an orphan and is dropped in two cases:
+A job waits at the head of the queue until a complete fill with the job's fill tag is in a slot. It then binds that fill (the older one if both slots hold the tag) and becomes active. The active job keeps its entry in the queue of four until every pair but its last has been dispatched or reported. The entry is then freed, even while the last pair still waits for a core. A complete, unbound fill is an orphan and is dropped in two cases:
 
 * a job binds a fill that arrived after it, or
 * a job waits at the head of the queue while both slots hold complete unbound fills and neither has its tag. The older of the two is dropped.
