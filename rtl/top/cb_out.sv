@@ -23,6 +23,7 @@ module cb_out
     input  logic    [  RingIdxW-1:0] ring_thresh_i,
     output logic    [  RingIdxW-1:0] ring_wr_o,
     output logic                     busy_o,
+    output logic                     burst_active_o,
     input  logic                     stop_i,
     output logic                     evt_job_done_o,
     output logic                     evt_write_err_o,
@@ -700,6 +701,7 @@ module cb_out
   assign ring_wr_o = wr_q;
   assign busy_o = (count_q != '0) || (state_q != OUT_IDLE) || uci_held_q
       || (cap_state_q != CAP_IDLE);
+  assign burst_active_o = state_q != OUT_IDLE;
   assign evt_job_done_o = job_done_q;
   assign evt_write_err_o = write_err_q;
   assign thresh_o = thresh_q;
@@ -784,6 +786,26 @@ module cb_out
   `CB_ASSERT(WriteIndexBeforeRecord, uci_partly_issued |-> (issue_q - wr_q) == uci_issued_slots)
   `CB_ASSERT(WriteIndexBeforeRecordNow,
              !uci_partly_issued || ((issue_q - wr_q) == uci_issued_slots))
+
+  // Follow each burst from its first handshake to its response
+  logic burst_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_open_q <= 1'b0;
+    end else if (b_fire) begin
+      burst_open_q <= 1'b0;
+    end else if (aw_fire || w_fire) begin
+      burst_open_q <= 1'b1;
+    end
+  end
+
+  // Check the burst window against the write channels
+  `CB_ASSERT(
+      NoBurstOutsideWindow,
+      !burst_active_o |-> !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_bready_o && !burst_open_q)
+  `CB_ASSERT(WindowOpensWithAddress, burst_active_o && !$past(burst_active_o) |-> m_axi_awvalid_o)
+  `CB_ASSERT(WindowClosesAtResponse, !burst_active_o && $past(burst_active_o) |-> $past(b_fire))
 `endif
 
 endmodule

@@ -73,6 +73,8 @@ module cb_top
   logic                                               fill_active;
   logic                                               dma_active;
   logic                                               out_busy;
+  logic                                               burst_active;
+  logic                                               idle;
   logic                                               sched_busy;
   logic                                               rec_pending;
   logic          [    NUM_CORES-1:0]                  core_busy;
@@ -221,7 +223,7 @@ module cb_top
       .s_axil_rdata_o      (s_axil_rdata),
       .s_axil_rresp_o      (s_axil_rresp),
       .stop_o              (stop),
-      .idle_i              (!fill_active && !dma_active && !out_busy),
+      .idle_i              (idle),
       .queue_count_i       (queue_count),
       .queue_full_i        (queue_full),
       .core_busy_i         (core_busy),
@@ -450,6 +452,7 @@ module cb_top
       .ring_thresh_i   (ring_thresh),
       .ring_wr_o       (ring_wr),
       .busy_o          (out_busy),
+      .burst_active_o  (burst_active),
       .stop_i          (stop),
       .evt_job_done_o  (evt_job_done),
       .evt_write_err_o (evt_write_err),
@@ -472,6 +475,9 @@ module cb_top
   );
 
   assign unused_control = sched_busy;
+
+  // Report idle while no AXI transaction is outstanding and no fill is open
+  assign idle = !fill_active && !dma_active && !burst_active;
 
   // Decoder cores, each with its drain states and clock gate
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
@@ -665,5 +671,12 @@ module cb_top
 
   // LLR stream
   `CB_ASSERT(FillNotWhenStopped, axis_fire && !axis_in_fill_q |-> !stop)
+
+  // Idle status
+  `CB_ASSERT(IdleNoWrite, idle |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  `CB_ASSERT(IdleNoWriteOwed, idle |-> !aw_taken_q && !w_taken_q && (w_beats_q == '0))
+  `CB_ASSERT(IdleNoRead, idle |-> !m_axi_arvalid && !m_axi_rready && !ar_taken_q)
+  `CB_ASSERT(IdleNoFill, idle |-> !axis_in_fill_q)
+  `CB_ASSERT(IdleHeldWhenStopped, stop && idle |=> idle)
 
 endmodule

@@ -30,6 +30,7 @@ module cb_out_miter
     logic pay_rd_row_o;
     logic [RingIdxW-1:0] ring_wr_o;
     logic busy_o;
+    logic burst_active_o;
     logic evt_job_done_o;
     logic evt_write_err_o;
     logic thresh_o;
@@ -69,6 +70,7 @@ module cb_out_miter
       .ring_thresh_i(ring_thresh_i),
       .ring_wr_o(gold_out.ring_wr_o),
       .busy_o(gold_out.busy_o),
+      .burst_active_o(gold_out.burst_active_o),
       .stop_i(stop_i),
       .evt_job_done_o(gold_out.evt_job_done_o),
       .evt_write_err_o(gold_out.evt_write_err_o),
@@ -110,6 +112,7 @@ module cb_out_miter
       .ring_thresh_i(ring_thresh_i),
       .ring_wr_o(gate_out.ring_wr_o),
       .busy_o(gate_out.busy_o),
+      .burst_active_o(gate_out.burst_active_o),
       .stop_i(stop_i),
       .evt_job_done_o(gate_out.evt_job_done_o),
       .evt_write_err_o(gate_out.evt_write_err_o),

@@ -46,6 +46,7 @@ module cb_out_fv
   logic                                         pay_rd_row;
   logic        [  RingIdxW-1:0]                 ring_wr;
   logic                                         busy;
+  logic                                         burst_active;
   logic                                         job_done;
   logic                                         write_err;
   logic                                         thresh;
@@ -169,6 +170,7 @@ module cb_out_fv
       .ring_thresh_i   (ring_thresh_i),
       .ring_wr_o       (ring_wr),
       .busy_o          (busy),
+      .burst_active_o  (burst_active),
       .stop_i          (stop_i),
       .evt_job_done_o  (job_done),
       .evt_write_err_o (write_err),
@@ -481,6 +483,8 @@ module cb_out_fv
   assert property (@(posedge clk_i) !rst_ni || !w_fire || wlast == (beats_q == last_beat));
   fv_b_after_burst :
   assert property (@(posedge clk_i) !rst_ni || !awvalid || !bvalid_q);
+  fv_burst_active :
+  assert property (@(posedge clk_i) !rst_ni || burst_active == burst_open);
   fv_track_room :
   assert property (@(posedge clk_i) !rst_ni || !track_push || !track_valid_q[1] || track_done[0]);
   fv_issue_order :
@@ -642,6 +646,13 @@ module cb_out_fv
   sva_b_after_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_fire |-> aw_done_q && wlast_done_q && !awvalid);
+  sva_burst_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      awvalid && !open_q |-> burst_active [*1:$] ##0 b_fire ##1 !burst_active)
+  else $error("burst window not open from the first address cycle to the response");
+  sva_burst_inactive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !burst_open |-> !burst_active)
+  else $error("burst window open with no burst");
   sva_track_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       track_push |-> !track_valid_q[1] || track_done[0]);

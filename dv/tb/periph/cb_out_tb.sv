@@ -56,6 +56,7 @@ module cb_out_tb #(
   logic [RingIdxW-1:0] ring_thresh;
   logic [RingIdxW-1:0] ring_wr;
   logic busy;
+  logic burst_active;
   logic stop;
   logic evt_job_done;
   logic evt_write_err;
@@ -94,6 +95,7 @@ module cb_out_tb #(
       .ring_thresh_i   (ring_thresh),
       .ring_wr_o       (ring_wr),
       .busy_o          (busy),
+      .burst_active_o  (burst_active),
       .stop_i          (stop),
       .evt_job_done_o  (evt_job_done),
       .evt_write_err_o (evt_write_err),
@@ -263,6 +265,7 @@ module cb_out_tb #(
   logic [RingIdxW-1:0] pre_issue;
   int unsigned open_bursts;
   int unsigned held_cycles;
+  int unsigned quiet_waits;
   int unsigned burst_log[$];
 
   // Write slave state
@@ -834,6 +837,16 @@ module cb_out_tb #(
     int free_entries;
     int unsigned need;
     uci_header_t header;
+    bit window;
+
+    // Compare the burst window with the write traffic: open from the first cycle of an
+    // address to the response of its burst
+    window = awvalid || (open_bursts != 0);
+    if (burst_active !== window) begin
+      fail($sformatf("burst_active %b, expected %b with %0d bursts open", burst_active, window,
+                     open_bursts));
+    end
+    if (!window && accepted_total != issued_total) quiet_waits++;
 
     if (use_rob) rob_sample();
 
@@ -968,11 +981,26 @@ module cb_out_tb #(
     if (irq_host && (thresh || stall)) host_woken = 1'b1;
   endtask
 
-  // Run traffic until every record has been read
-  task automatic run_phase(input string name, input int unsigned records);
+  // Drive, sample and check one cycle
+  task automatic step();
     logic [RingIdxW-1:0] prev_wr;
     logic [RingIdxW-1:0] prev_rd;
     logic [RingIdxW-1:0] prev_thresh;
+    drive();
+    prev_wr = ring_wr;
+    prev_rd = ring_rd;
+    prev_thresh = ring_thresh;
+    pre_issue = model_issue;
+    pre_need = next_need;
+    @(posedge clk);
+    sample ();
+    @(negedge clk);
+    cycle++;
+    check_outputs(prev_wr, prev_rd, prev_thresh);
+  endtask
+
+  // Run traffic until every record has been read
+  task automatic run_phase(input string name, input int unsigned records);
     int unsigned start_cycle;
     int unsigned start_bursts;
     $display("cb_out_tb: phase %s, ring of %0d at %h, %0d records", name, ring_records(),
@@ -985,17 +1013,7 @@ module cb_out_tb #(
     start_bursts = bursts;
     while (read_count < records || busy || pending_done != 0 || pending_err != 0
            || (use_rob && (rob_pending || pairs.size() != 0))) begin
-      drive();
-      prev_wr = ring_wr;
-      prev_rd = ring_rd;
-      prev_thresh = ring_thresh;
-      pre_issue = model_issue;
-      pre_need = next_need;
-      @(posedge clk);
-      sample ();
-      @(negedge clk);
-      cycle++;
-      check_outputs(prev_wr, prev_rd, prev_thresh);
+      step();
       if (cycle - start_cycle > MaxCycles) begin
         $fatal(1, "cb_out_tb: FAIL, phase %s hangs with %0d of %0d records read, %0d errors before",
                name, read_count, records, errors);
@@ -1120,6 +1138,52 @@ module cb_out_tb #(
       foreach (burst_log[index]) sizes = {sizes, $sformatf(" %0d", burst_log[index])};
       $display("cb_out_tb: phase ring space done, bursts of%s records", sizes);
     end
+  endtask
+
+  // Hold stop from the first burst on: that burst ends at its response and no other starts,
+  // while the records behind it wait in the writer
+  task automatic run_quiesce_case();
+    int unsigned steps;
+    int unsigned first_waits;
+    $display("cb_out_tb: phase quiesce, ring of 16, stop from the first burst");
+    program_ring(40'h00_0006_0000, 4, 0);
+    set_traffic(100, 80, 80, 100, 10, 0, 0);
+    sent = 0;
+    read_count = 0;
+    records_to_send = 12;
+    host_woken = 1'b0;
+    first_waits = quiet_waits;
+
+    // Start the first burst
+    steps = 0;
+    while (!awvalid && open_bursts == 0 && steps < 100) begin
+      step();
+      steps++;
+    end
+    if (!awvalid && open_bursts == 0) fail("quiesce case starts no burst");
+
+    // Stop and let the open burst finish
+    stop_percent = 100;
+    repeat (100) step();
+    if (awvalid || open_bursts != 0) fail("burst still open after 100 stopped cycles");
+    if (accepted_total == issued_total) fail("no record waits in the writer under stop");
+    if (busy !== 1'b1) fail("busy low while records wait in the writer");
+    $display("cb_out_tb: quiesced with %0d records waiting, %0d cycles without a burst",
+             accepted_total - issued_total, quiet_waits - first_waits);
+
+    // Release stop and drain
+    stop_percent = 0;
+    steps = 0;
+    while ((read_count < records_to_send || busy || pending_done != 0) && steps < 2000) begin
+      step();
+      steps++;
+    end
+    if (read_count < records_to_send) begin
+      fail($sformatf("quiesce case drains %0d of %0d records", read_count, records_to_send));
+    end
+    rec_valid = 1'b0;
+    stop = 1'b0;
+    $display("cb_out_tb: phase quiesce done");
   endtask
 
   task automatic set_traffic(input int unsigned rec_p, input int unsigned aw_p,
@@ -1284,6 +1348,7 @@ module cb_out_tb #(
     uci_ring_splits = 0;
     split_waits = 0;
     stall_cycles = 0;
+    quiet_waits = 0;
     foreach (payload_slot_seen[index]) payload_slot_seen[index] = 0;
     alloc = 1'b0;
     result_valid = '0;
@@ -1325,6 +1390,9 @@ module cb_out_tb #(
     stop_percent = 40;
     run_phase("stop", 200);
 
+    // Stop held with records waiting
+    run_quiesce_case();
+
     // Reset during a burst with the slave reset too
     program_ring(40'h00_0001_0000, 5, 0);
     set_traffic(90, 50, 30, 50, 20, 0, 5);
@@ -1349,7 +1417,9 @@ module cb_out_tb #(
     end
     $display("cb_out_tb: reset after %0d beats of a burst", beat_in_burst);
     apply_reset();
-    if (awvalid || wvalid || bready || busy || ring_wr != 0) fail("state left after reset");
+    if (awvalid || wvalid || bready || busy || burst_active || ring_wr != 0) begin
+      fail("state left after reset");
+    end
 
     // Offer a record in the first cycle after reset
     program_ring(40'h00_0002_0000, 4, 3);
@@ -1362,6 +1432,7 @@ module cb_out_tb #(
     if (ring_splits == 0) fail("no burst was split at the ring end");
 
     run_uci_phases();
+    $display("cb_out_tb: %0d cycles with records waiting and no burst open", quiet_waits);
     if (errors != 0) begin
       $fatal(1, "cb_out_tb: FAIL, %0d errors", errors);
     end
