@@ -190,6 +190,8 @@ The scheduler answers a doorbell with ``doorbell_done_i`` and a result on ``door
 
 ``CORE_STATUS`` is built from ``core_busy_i`` and ``core_state_i`` without a register stage. Bits 11 to 8 decode the offline state (2) of each core, and bits 23 to 16 carry the raw states. ``STATUS`` bit 11 is ``owed_nonempty_i``. ``CORE_ONLINE`` resets to ``NUM_CORES`` ones and drives ``core_online_o`` directly.
 
+``STATUS.IDLE`` is ``idle_i``, which ``cb_top`` drives high while no fill is open (``fill_active_o`` of ``cb_llr_in``), no image read is outstanding (``dma_active_o`` of ``cb_tbl``, high while its AR request waits and until its last read beat) and no record burst is open (``burst_active_o`` of ``cb_out``). Records that wait in ``cb_out`` or in the reorder buffer do not hold it low. They show in ``STATUS`` bit 10, which is high while the reorder buffer holds an entry or ``busy_o`` of ``cb_out`` is high.
+
 LLR ingest
 ----------
 
@@ -296,6 +298,8 @@ Record writer
 ``cb_out`` buffers up to eight DCI records and has the states ``OUT_IDLE``, ``OUT_BURST`` and ``OUT_RESP``, so one burst is outstanding at a time. Ring indices count 32-byte slots. The burst size is the smallest of the buffered records, the records up to the first job end, the free ring entries (``2^RING_SIZE`` less the issue index minus ``RING_RD``), the records to the end of the ring and the records to the next 4 KB boundary. Because the free entries are one term of that minimum, a burst is shortened to the space that is left rather than waiting for room for all buffered records, so a ring with one free entry always takes the next record and the unread count can reach ``RING_THRESH``. The last three are computed one cycle ahead in registers, and a new burst waits one cycle after an address handshake, a ``RING_SIZE`` write or a change of the ring base or size. A burst starts when the buffer is full, when no further record is offered, or when a job end is buffered, so that a job's done event is never held back by the next job.
 
 A UCI record is taken once the DCI buffer is empty and no earlier UCI record has data left to send. ``cb_out`` reads rows 0 and 1 of segment 0 and then of segment 1 from the reorder buffer, one a cycle, into two 1,024-bit segment registers, and then takes the record with its header slot. It keeps a segment's rows only when its status is OK or CRC failure, and keeps row 1 only when A_s is above 512, because that row was not written for a shorter segment. No DCI record is taken while a UCI record has data left, so ``cb_out`` never holds more than nine job ends. The record's first burst starts only when all its slots are free, and each burst is the smallest of the slots left, the slots to the end of the ring and the slots to the next 4 KB boundary. The write index moves by the whole record at the response of its last burst, and every earlier burst moves it by 0. ``RING_STALL`` is registered from the next record to be written: a UCI record that has not started, else the first buffered DCI record, else the record that the reorder buffer offers.
+
+``burst_active_o`` is high in every state but ``OUT_IDLE``, so from the first cycle of a burst's address to its write response, and it feeds ``STATUS.IDLE``. ``busy_o`` is also high while DCI records wait in the buffer, while a UCI record is held and while its payload rows are read. It feeds ``STATUS`` bit 10 and holds off writes of the ring base and size. No burst starts while ``stop_i`` is high, so under ``STOP`` the output ``burst_active_o`` falls at the response of the burst in flight, even when records wait.
 
 The beats of a UCI record come from a pipeline of two registers that stalls under write backpressure. The first holds, for the next beat, the chunk selects and the bit limits of each segment: segment 0 supplies the bits below floor(A/2) with two segments (below A with one), from bit F on, and segment 1 the bits from floor(A/2) up to A, which is A_s - F. The second register holds the beat, built from two of the eight 128-bit chunks of each segment, segment 0 shifted down by F and segment 1 shifted up by floor(A/2) mod 128 bits, each masked to its bits. The join therefore costs a 7-level shifter of 256 bits and no search.
 

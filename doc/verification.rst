@@ -53,7 +53,7 @@ Each testbench drives one unit and checks its outputs every cycle or every trans
      - reference pair list from the rules for invalid pairs, fake cores with different latencies so that results finish out of order, header and full refusals, back-to-back jobs. A directed case gives a job a deadline of 131,056 cycles (0x1FFF0), whose low half makes the expiry sum carry into the high half at almost every acceptance cycle, and holds its first pairs in the cores, which must see their kill bits from the cycle after the expiry and not before. UCI jobs take their codewords from ``cb_sched_uci_ref.py``, which writes the segment count, validity and segment parameters of about 880 codewords (the edges of every range and of the segment rule, and random ones) from the bit-exact model. The testbench adds the fill rule, checks every dispatched descriptor and every reorder allocation of a UCI segment against them, and runs UCI header and ring refusals, a job of 256 pairs, codewords that end at the last LLR of a full slot or one LLR past it, random UCI jobs among downlink jobs, and expiries that fall between the two segments of a codeword. The fake cores give a UCI segment OK, CRC failure or no-table, with the fields and payload bits that the status allows. Each codeword must yield one record in codeword order, marked by ``rec_uci_o``. Its header slot is compared with the one that the model's ``cbm_uci_assemble`` builds through DPI (``cb_out_dpi.cpp``) from the segment results, with the cycle counts that each status allows added, and the payload of every OK or CRC-failure segment is read through the payload port, one row a cycle as ``cb_out`` reads it, and compared with the bits that its core returned. A fake core hands a segment above 512 bits over in two beats and drives the second beat whatever the kill mask says. The testbench fails when a second beat is not taken in the cycle after the first or a result without a payload is refused. Directed N = 1,024 cases sweep an abort over the eight cycles around the first beat on one core (a pair whose first beat was taken must keep its decoded result and full payload, and both outcomes must occur), release the results of every core at once and one cycle apart with each fake status on each pair (in the large build two payloads must meet and a result without a payload must arrive while a second beat is owed), and decode the longest payloads: A = 1,012 at E = 1,024 and 1,087, and two 853-bit segments of A = 1,705 and 1,706
    * - ``dv/tb/periph/cb_out_tb.sv``
      - ``cb_out``, and ``cb_sched_rob`` in front of it, 4 cores with 16 entries and 1 core with 4 entries
-     - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst. A directed case runs a ring of 16 with ``RING_THRESH`` 12 and nine records unread, where the next eight must leave as a burst of 7, and every phase fails when a buffered record waits 12 cycles while the ring has room for it and nothing is outstanding. The UCI phases allocate downlink pairs and UCI segments in the reorder buffer and return made-up results from fake cores out of order, with junk in every field that the status clears. The expected UCI records come from the model's ``cbm_uci_assemble`` through DPI (``cb_out_dpi.cpp``): codewords of every slot count from 1 to 8, one and two segments, odd A with the filler, A out of range, and codewords with segments of two statuses. A decoded segment above 512 bits (A = 1,012 alone, two segments of 853 bits with and without the filler) is handed over in two beats, and the run fails without a two-beat result and a join of two such segments with the filler. Further phases run a ring of 16 slots with threshold 16 and 3-slot records, where only the ring-stall cause wakes the host, records split at the ring end and at a 4 KB boundary with the response of each record's last burst delayed by 40 cycles, and write backpressure with ``STOP`` toggling. The host reads a record only whole and fails when ``RING_WR`` stops inside one, ``RING_WR`` and ``RING_STALL`` are checked every cycle, and a UCI burst must hold one record only, split only at the ring end or a 4 KB boundary.
+     - ring model and write slave checking the 4 KB, ring-end and space rules, a small ring across a 4 KB boundary, long responses, a job larger than the ring, ``STOP`` toggling, reset in a burst. A directed case runs a ring of 16 with ``RING_THRESH`` 12 and nine records unread, where the next eight must leave as a burst of 7, and every phase fails when a buffered record waits 12 cycles while the ring has room for it and nothing is outstanding. The UCI phases allocate downlink pairs and UCI segments in the reorder buffer and return made-up results from fake cores out of order, with junk in every field that the status clears. The expected UCI records come from the model's ``cbm_uci_assemble`` through DPI (``cb_out_dpi.cpp``): codewords of every slot count from 1 to 8, one and two segments, odd A with the filler, A out of range, and codewords with segments of two statuses. A decoded segment above 512 bits (A = 1,012 alone, two segments of 853 bits with and without the filler) is handed over in two beats, and the run fails without a two-beat result and a join of two such segments with the filler. Further phases run a ring of 16 slots with threshold 16 and 3-slot records, where only the ring-stall cause wakes the host, records split at the ring end and at a 4 KB boundary with the response of each record's last burst delayed by 40 cycles, and write backpressure with ``STOP`` toggling. The host reads a record only whole and fails when ``RING_WR`` stops inside one, ``RING_WR`` and ``RING_STALL`` are checked every cycle, and a UCI burst must hold one record only, split only at the ring end or a 4 KB boundary. ``burst_active_o`` is compared every cycle with the write slave's own count of open bursts, and must be high from the first cycle of an address to the burst's response and low otherwise. A directed case holds ``STOP`` from the first burst of a 12-record job on, so that this burst must end at its response while the records behind it wait with ``busy_o`` high, and then drains the job once ``STOP`` is cleared.
    * - ``dv/tb/periph/cb_csr_tb.sv``
      - ``cb_csr``, 4 cores and 1 core
      - register values from the register map, a scheduler model that answers doorbells by the refusal order of the interface specification, every ``CORE_STATUS`` state, ``OWED_CLEAR`` and ``ABORT`` pulses counted against the writes, the reserved ``JOB_DEADLINE`` bit, every doorbell result, staging writes lost to a full queue followed by a doorbell that must be refused with result 6, the codeword window, ``RING_SIZE`` from 0 to 15 with the values below 3 refused while a UCI job is live, the ``RING_STALL`` level, and a reset while a doorbell waits.
@@ -420,6 +420,8 @@ Every unit except the clock gate carries concurrent assertions written with the 
      - A write response is taken only after the burst's address and last data beat were accepted, and read data only while a read burst is outstanding.
    * - ``AwNotWhenStopped``, ``ArNotWhenStopped``, ``FillNotWhenStopped``
      - No record burst, table read burst or fill starts while ``CTRL.STOP`` is set.
+   * - ``IdleNoWrite``, ``IdleNoWriteOwed``, ``IdleNoRead``, ``IdleNoFill``, ``IdleHeldWhenStopped``
+     - While ``STATUS.IDLE`` is 1, no burst address or data is offered, no write or read burst waits for its response or data and no fill is open. Once it is 1 with ``CTRL.STOP`` set, it stays 1 in the next cycle.
 
 ``make top-planted`` shows that the checks can fail. It applies each deliberate test bug of ``dv/tests/cases/top/planted.tsv`` to a copy of the RTL in ``build/toptb/planted``, runs the named tests of the small build on the copy, and counts the bug as caught when the run fails and its log holds the row's message. The target fails on a bug that is not caught. The bugs are one-line changes: a burst length one beat longer than the data sent (``WLastOnLastBeat``), ``awready`` and ``tready`` raised in reset (``NoReadyInReset``), a write response held after it was taken (``AxilBAfterWrite``), an unknown ``irq_o`` (``IrqKnown``), a write strobe cleared (``WStrobeFull``), a burst address moved to 32 bytes below a 4 KB boundary (``AwInPage``), a record burst started under ``STOP`` (``AwNotWhenStopped``), a read address offered during the read burst (``ArOneOutstanding``) a read address that moves while it waits (``ArHeld``), and the 4 KB term dropped from the burst size of ``cb_out``, which ``ring_page`` must catch through the host memory's 4 KB check (``crosses 4 KB``). At seed 1 all eleven are caught, and the target took three and a half minutes. The 4 KB row reported a crossing burst in each of the seven steps of ``ring_page``. It is not part of ``make ci``. The burst length bug was also run by hand in a Verilator build of the small testbench with ``smoke``, and ``WLastOnLastBeat`` fired there too.
 
