@@ -315,6 +315,8 @@ Top-level testbench
      - the CRC functions of ``cb_tbl`` and the plan tables of core 0, built at elaboration, called through hierarchical references. The CRC is compared with a byte-wise CRC-32 in the testbench, which must itself reproduce the CRC stored in two generated images, and the plan tables with ``dv/tests/cases/plan/rom_tables.txt``. The test cannot run on a netlist.
    * - ``stop_fill``, ``ring_space``
      - ``STATUS.IDLE`` held at 0 under ``CTRL.STOP`` until a paused fill's tlast is taken, and a ring of 16 with ``RING_THRESH`` 12 that completes a 17-pair job only if a burst is shortened to the free entries
+   * - ``idle_stop``, ``idle_ring``
+     - ``STATUS.IDLE`` under ``CTRL.STOP`` with records waiting in the block: six pairs decoded after ``STOP`` is written in the cycle after their fill's tlast, and a full ring of 8 slots with 12 records behind it. ``IDLE`` must read 1 within the bound below, and then the job must complete once ``STOP`` is cleared, or the block alone is reset and must write nothing of the lost job and decode the next one
    * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
      - abort of a queued job, of the active job in its gather, its decode and after its last dispatch, aborts swept across the doorbell and the fill's tlast, waiting records kept under write backpressure, and a deadline expiring after the queue entry was reused. The last record of an aborted job must be written within 8 + 32 + S + 6R cycles of the abort on a fast write channel, where S is the number of skipped records and R the number not yet written
    * - ``scoreboard``
@@ -342,7 +344,7 @@ The UCI tests apply these rules to each segment, and ``uci_deadline_rules`` appl
 
 After the records of every test, the testbench polls ``STATUS`` until no core is busy, for at most 1,000 cycles, because a core whose pair was aborted in its front end may finish the code construction that it had started, as the interface specification allows. ``abort_active`` reaches that case.
 
-Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, and gives neither delay after the write's acceptance. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. The table tests take it that a decode holds its bank at least until its doorbell plus its decoder cycle count, less 8 cycles, because the hand-over of its result is not visible at the ports. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel.
+Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, and gives neither delay after the write's acceptance. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. The table tests take it that a decode holds its bank at least until its doorbell plus its decoder cycle count, less 8 cycles, because the hand-over of its result is not visible at the ports. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel. The interface specification gives no delay from quiet ports to ``STATUS.IDLE`` either. ``idle_stop`` and ``idle_ring`` require it in every ``STATUS`` read whose address is accepted 8 cycles or more after the latest of the last handshake or tlast at the ports, the acceptance of the ``STOP`` write plus 8 cycles for it to be performed, and the read that showed the decodes done. ``IDLE`` does not wait for pending records (``STATUS`` bit 10), because the reset that it allows empties the reorder buffer.
 
 The tests run in the following sets. CI runs the two small-build sets, the large-build set and the UCI set of each build under Verilator with coverage (``top-cov-a``, ``top-cov-b``, ``top-cov-large``, ``top-cov-uci`` and ``top-cov-ucilarge``, see Verilator build and coverage), and ``top-test``, ``top-large-test`` and ``top-uci`` run the same tests in the simulator.
 
@@ -355,11 +357,11 @@ The tests run in the following sets. CI runs the two small-build sets, the large
      - in ``make ci``
    * - ``top-test``, ``top-cov-a``, ``top-cov-b``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 29 and 25 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 31 and 25 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
      - under Verilator
    * - ``top-large-test``, ``top-cov-large``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks``, ``live_tags``, ``ring_page``, ``bucket``, ``tbl_bank_exhaust``, ``tbl_commit_dispatch``, and ``owed``, ``doorbell`` and ``errors``, which reach the cover points ``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow`` of ``cb_llr_in`` in this build too (``TOP_TESTS_LARGE``)
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks``, ``live_tags``, ``ring_page``, ``bucket``, ``tbl_bank_exhaust``, ``tbl_commit_dispatch``, ``idle_stop``, ``idle_ring``, and ``owed``, ``doorbell`` and ``errors``, which reach the cover points ``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow`` of ``cb_llr_in`` in this build too (``TOP_TESTS_LARGE``)
      - under Verilator
    * - ``top-uci``, ``top-cov-uci``, ``top-cov-ucilarge``
      - both
