@@ -153,8 +153,8 @@
     end
     axil_stall = saved_stall;
     if (seen)
-      note($sformatf("STATUS.IDLE reads 1 in the read taken %0d cycles after the reference cycle",
-                     longint'(ar_cycle) - longint'(quiet_from)));
+      note($sformatf("STATUS.IDLE reads 1 in the read taken in cycle %0d, reference cycle %0d",
+                     ar_cycle, quiet_from));
     else
       note($sformatf("STATUS.IDLE still reads 0 %0d cycles after the reference cycle", IdleGiveUp));
   endtask
