@@ -1415,6 +1415,7 @@ module cb_top_tb #(
   `include "cb_top_tb_uci.svh"
   `include "cb_top_tb_long.svh"
   `include "cb_top_tb_rules.svh"
+  `include "cb_top_tb_spec.svh"
 
   // Test runner
   initial begin
@@ -1473,6 +1474,7 @@ module cb_top_tb #(
       if (!found) run_uci_test(test_name, found);
       if (!found) run_long_test(test_name, found);
       if (!found) run_rules_test(test_name, found);
+      if (!found) run_spec_test(test_name, found);
       if (!found) begin
         if (stop_test_known(test_name)) run_stop_test(test_name);
         else run_test(test_name);
