@@ -500,11 +500,11 @@
     if (records_written != written)
       fail($sformatf("%0d records of a valid pair written with every core offline",
                      records_written - written));
-    reg_check(RegStatus, 32'h0000_0010, 32'h0000_0470);
+    reg_check(RegStatus, 32'h0000_0000, 32'h0000_0470);
     reg_check(RegJobsDone, 32'(jobs_accepted - 1), 32'hFFFF);
 
-    // The waiting job keeps its queue entry, so three more fill the queue
-    for (int j = 0; j < 3; j++) begin
+    // The waiting pair is the job's last, so its entry is free and four more fill the queue
+    for (int j = 0; j < 4; j++) begin
       desc = spec_invalid_job(SpecQueueTag + j);
       stage(desc);
       post(spec_unit_fill, job);
@@ -513,11 +513,11 @@
     reg_write(RegCand, cand_word(0, 1, 4'b0001), SlvErr);
     refused_doorbell(2);
     reg_write(RegCoreOnline, 32'hFFFF_FFFF);
-    for (int j = 0; j < 3; j++) send_fill(spec_unit_fill, SpecQueueTag + j, 1);
+    for (int j = 0; j < 4; j++) send_fill(spec_unit_fill, SpecQueueTag + j, 1);
     wait_records();
   endtask
 
-  // The active job holds its queue entry until its last pair is dispatched
+  // The active job holds its queue entry until every pair but its last is dispatched
   task automatic spec_queue_entry();
     int fill;
     int job;
@@ -557,8 +557,8 @@
     note($sformatf("fifth job refused with %0d of %0d records of the decoding job written",
                    records_written - written_before, pairs));
 
-    // The entry frees once the last pair is dispatched, which is at least its decoder cycle
-    // count before its record's write address
+    // The entry is free by the dispatch of the last pair at the latest, which is at least its
+    // decoder cycle count before its record's write address
     begin
       longint unsigned start = cycle;
       forever begin
