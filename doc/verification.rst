@@ -317,6 +317,8 @@ Top-level testbench
      - ``STATUS.IDLE`` held at 0 under ``CTRL.STOP`` until a paused fill's tlast is taken, and a ring of 16 with ``RING_THRESH`` 12 that completes a 17-pair job only if a burst is shortened to the free entries
    * - ``idle_stop``, ``idle_ring``
      - ``STATUS.IDLE`` under ``CTRL.STOP`` with records waiting in the block: six pairs decoded after ``STOP`` is written in the cycle after their fill's tlast, and a full ring of 8 slots with 12 records behind it. ``IDLE`` must read 1 within the bound below, and then the job must complete once ``STOP`` is cleared, or the block alone is reset and must write nothing of the lost job and decode the next one
+   * - ``spec_details``
+     - details of the interface specification at the ports: every ready low up to the third rising edge after ``rst_ni`` rises and the first transfer of every port taken at the fourth, at six release timings, reads of the staging and codeword windows answered OKAY with 0, writes to staging offsets without a word ignored with OKAY, ``OVERFLOW`` and ``PARTIAL_UNIT`` set by one fill, table loads read from the address held at the ``TBL_LOAD`` write, a job of invalid pairs completed and a valid last pair waiting with its queue entry free while every core is offline, the queue entry of a decoding job freed by its last dispatch, ``STATUS`` bit 10 and the lock of the ring registers from the dispatch or report of a pair to its record's write response, clearing writes against the events of a write response, and fills dropped whole when they started by the ``OWED_CLEAR`` or eviction that removed their claim
    * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
      - abort of a queued job, of the active job in its gather, its decode and after its last dispatch, aborts swept across the doorbell and the fill's tlast, waiting records kept under write backpressure, and a deadline expiring after the queue entry was reused. The last record of an aborted job must be written within 8 + 32 + S + 6R cycles of the abort on a fast write channel, where S is the number of skipped records and R the number not yet written
    * - ``scoreboard``
@@ -344,7 +346,7 @@ The UCI tests apply these rules to each segment, and ``uci_deadline_rules`` appl
 
 After the records of every test, the testbench polls ``STATUS`` until no core is busy, for at most 1,000 cycles, because a core whose pair was aborted in its front end may finish the code construction that it had started, as the interface specification allows. ``abort_active`` reaches that case.
 
-Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. A job leaves the queue count of ``STATUS`` bits 6 to 4 when its last pair is dispatched, so staging writes are accepted again from then on. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, and gives neither delay after the write's acceptance. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. The table tests take it that a decode holds its bank at least until its doorbell plus its decoder cycle count, less 8 cycles, because the hand-over of its result is not visible at the ports. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel. The interface specification gives no delay from quiet ports to ``STATUS.IDLE`` either. ``idle_stop`` and ``idle_ring`` require it in every ``STATUS`` read whose address is accepted 8 cycles or more after the latest of the last handshake or tlast at the ports, the acceptance of the ``STOP`` write plus 8 cycles for it to be performed, and the read that showed the decodes done. ``IDLE`` does not wait for pending records (``STATUS`` bit 10), because the reset that it allows empties the reorder buffer.
+Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, which is at the earliest the cycle after the write's acceptance, and gives no latest cycle for either. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. The table tests take it that a decode holds its bank at least until its doorbell plus its decoder cycle count, less 8 cycles, because the hand-over of its result is not visible at the ports. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel. The interface specification gives no delay from quiet ports to ``STATUS.IDLE`` either. ``idle_stop`` and ``idle_ring`` require it in every ``STATUS`` read whose address is accepted 8 cycles or more after the latest of the last handshake or tlast at the ports, the acceptance of the ``STOP`` write plus 8 cycles for it to be performed, and the read that showed the decodes done. ``IDLE`` does not wait for pending records (``STATUS`` bit 10), as its row in the register map states. ``spec_details`` takes a register write to be performed no later than the cycle in which its own response is taken. An event between the write's acceptance and that cycle can then fall on either side of the write, and the test prints its outcome without judging it. The test also takes the last pair of a job to be dispatched at least its decoder cycle count before its record's write address, and allows 24 cycles more for the ``STATUS`` read that shows the freed queue entry.
 
 The tests run in the following sets. CI runs the two small-build sets, the large-build set and the UCI set of each build under Verilator with coverage (``top-cov-a``, ``top-cov-b``, ``top-cov-large``, ``top-cov-uci`` and ``top-cov-ucilarge``, see Verilator build and coverage), and ``top-test``, ``top-large-test`` and ``top-uci`` run the same tests in the simulator.
 
@@ -357,11 +359,11 @@ The tests run in the following sets. CI runs the two small-build sets, the large
      - in ``make ci``
    * - ``top-test``, ``top-cov-a``, ``top-cov-b``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, in two runs of 31 and 25 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, together with ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``bucket`` and ``mode_alternate`` of ``dv/tb/top/README.rst``, in two runs of 32 and 25 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
      - under Verilator
    * - ``top-large-test``, ``top-cov-large``
      - large
-     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks``, ``live_tags``, ``ring_page``, ``bucket``, ``tbl_bank_exhaust``, ``tbl_commit_dispatch``, ``idle_stop``, ``idle_ring``, and ``owed``, ``doorbell`` and ``errors``, which reach the cover points ``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow`` of ``cb_llr_in`` in this build too (``TOP_TESTS_LARGE``)
+     - ``smoke``, ``dci``, ``back_to_back``, ``random`` (6 jobs), ``invalid``, ``reset``, ``ring_space``, ``abort_sweep``, ``deadline_reuse``, ``drain``, ``abort_active``, ``code_mix``, ``code_first``, ``code_class``, ``deadline_edges``, ``deadline_dispatch``, ``deadline_queue``, ``claim_order``, ``deadline_stall``, ``deadline_drain``, ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``mode_alternate``, ``rom_tables``, ``tbl_beats``, ``tbl_banks``, ``live_tags``, ``ring_page``, ``bucket``, ``tbl_bank_exhaust``, ``tbl_commit_dispatch``, ``idle_stop``, ``idle_ring``, ``spec_details``, and ``owed``, ``doorbell`` and ``errors``, which reach the cover points ``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow`` of ``cb_llr_in`` in this build too (``TOP_TESTS_LARGE``)
      - under Verilator
    * - ``top-uci``, ``top-cov-uci``, ``top-cov-ucilarge``
      - both
@@ -545,7 +547,7 @@ The figures below are from ``make coverage`` in ``.ci/run`` on commit fb0c786 (v
      - 4,535/4,561 (99.4 %)
      - 1,584/1,607 (98.6 %)
 
-In the earlier run on commit 0a0d0ae, merged over one build's shares alone by hand, the small build reached 99.1 % of lines and 97.9 % of branches and the large build 98.5 % and 97.1 % without its share 8. No make target prints these per-build figures. The small build misses only ``KillBetweenBeats`` and ``KillAfterSecondBeat`` of the cover points, which no top-level run can reach (see Cover points). In the run on commit fb0c786 the report names ``top-cov-a`` and ``top-cov-large`` as the sets that reach each of the three points of ``cb_llr_in`` below. In version 1.1 the large build's shares missed three cover points of ``cb_llr_in`` (``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow``), which only set A of the small build reached, once each. Version 1.2 therefore runs the tests of set A that reach them, ``owed``, ``doorbell`` and ``errors``, in the large build's set too, in a share of their own (``top-cov-large-8``). The overflowing fill of ``errors`` is sized by the slot of the build for that, because with 70 units it overflowed only the small build's slot.
+In the earlier run on commit 0a0d0ae, merged over one build's shares alone by hand, the small build reached 99.1 % of lines and 97.9 % of branches and the large build 98.5 % and 97.1 % without its share 8. No make target prints these per-build figures. The small build misses only ``KillBetweenBeats`` and ``KillAfterSecondBeat`` of the cover points, which no top-level run can reach (see Cover points). In the run on commit fb0c786 the report names ``top-cov-a`` and ``top-cov-large`` as the sets that reach each of the three points of ``cb_llr_in`` below. In version 1.1 the large build's shares missed three cover points of ``cb_llr_in`` (``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow``), which only set A of the small build reached, once each. Version 1.2 therefore runs the tests of set A that reach them, ``owed``, ``doorbell`` and ``errors``, in the large build's set too, in its last share (``top-cov-large-8``). The overflowing fill of ``errors`` is sized by the slot of the build for that, because with 70 units it overflowed only the small build's slot.
 
 Version 1.1 (commit 4d9dd93, five sets and the core-test run) gave 4,425/4,473 lines (98.9 %) and 1,575/1,602 branches (98.3 %). Release 1.0 (commit 1372754, three sets, before the UCI logic) gave 3,339/3,364 lines (99.3 %) and 1,220/1,238 branches (98.5 %). On commit 7bc97dc the core build took 66 s of processor time in Verilator and 376 s to compile, and its run 52 s. In the version 1.2 run, ``core-cov-test`` took 75 s of processor time (598 results) and ``core-cov-n1024`` 20 s (57 results).
 
@@ -814,7 +816,7 @@ Before the exclusions were introduced, on commit d3872e7, ``make coverage`` gave
 Top-level sets from random contents
 -----------------------------------
 
-The three top-level CI sets were run once from random contents at seeds 1, 2 and 3 outside CI, on the testbench, RTL and makefiles of commit 06a94ac, at most two runs at a time on a shared machine. Each run is given under Verilator, as CI runs it, and in the simulator. The Verilator binaries were built by ``make top-verilator TOP_BUILD=small`` and ``TOP_BUILD=large``, which take the random-start options but not the coverage options, and were run with the tests and plusargs of ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` and the seed's ``+verilator+seed`` and ``+seed``. The simulator runs are ``make top-test-a``, ``top-test-b`` and ``top-large-test`` with ``SEED=N``, which start ``cb_top`` from random contents. A run passes when it exits with status 0, prints a PASS line for every test of its set and prints no error line. The times are wall-clock times on a machine that other jobs were loading, so they show only the size of each run.
+The three top-level CI sets were run once from random contents at seeds 1, 2 and 3 outside CI, on the testbench, RTL and makefiles of commit 06a94ac, at most two runs at a time on a shared machine. Each run is given under Verilator, as CI runs it, and in the simulator. The Verilator binaries were built by ``make top-verilator TOP_BUILD=small`` and ``TOP_BUILD=large``, which take the random-start options but not the coverage options, and were run with the tests and plusargs of ``top-cov-a``, ``top-cov-b`` and ``top-cov-large`` and the seed's ``+verilator+seed`` and ``+seed``. The simulator runs are ``make top-test-a``, ``top-test-b`` and ``top-large-test`` with ``SEED=N``, which start ``cb_top`` from random contents. A run passes when it exits with status 0, prints a PASS line for every test of its set and prints no error line. The times are wall-clock times on a machine that other jobs were loading, so they show only the size of each run. The test counts are those of the sets at that commit, which now hold 32, 25 and 40 tests.
 
 .. list-table::
    :header-rows: 1
