@@ -18,6 +18,10 @@ PNR_PARAMS_large_cb_tbl = NumCores=4
 # input paths into the enables of its RAM macros at BC.
 PNR_HOLD_MARGIN_cb_tbl = 16
 
+# Aim hold repair of cb_llr_in higher, because routing left it 1.6 ps of hold slack at BC
+# and a second timing analysis of the same layout found -2.3 ps.
+PNR_HOLD_MARGIN_cb_llr_in = 16
+
 # Aim hold repair of the core slice higher, because its whole layout on the release 1.0 RTL
 # missed hold at BC by 2.2 ps on 213 endpoints after routing took the margin of 8 ps.
 PNR_HOLD_MARGIN_cb_core_slice = 16
