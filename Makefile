@@ -42,8 +42,9 @@ else
 BUILDS ?= default
 endif
 
-# Builds and settings of the layout units
+# Builds and settings of the layout units, and the timing of their reset release
 include syn/pnr_units.mk
+include syn/reset_sta.mk
 
 # Tests, appended to by each test.mk
 TESTS :=
