@@ -36,13 +36,23 @@ set_propagated_clock [all_clocks]
 set summary [open $summary_path w]
 note "design $design sdc $::env(RESET_STA_SDC)"
 
-# Fail on drivers without parasitics
+# Fail on drivers without parasitics, except those whose net has no load
 sta::redirect_string_begin
-report_parasitic_annotation
+report_parasitic_annotation -report_unannotated
 set annotation [sta::redirect_string_end]
-if {![regexp {Found 0 unannotated drivers} $annotation] || ![regexp {Found 0 partially} $annotation]} {
-  lappend findings "parasitics incomplete: [string map {"\n" " "} [string trim $annotation]]"
+set loadless 0
+foreach line [split $annotation "\n"] {
+  if {![regexp {^\s+(\S+)$} $line -> name]} {
+    continue
+  }
+  set net [get_nets -quiet -of_objects [get_pins -quiet $name]]
+  if {$net ne "" && [llength [get_pins -of_objects $net]] == 1 && [get_ports -quiet -of_objects $net] eq ""} {
+    incr loadless
+  } else {
+    lappend findings "no parasitics on the driver $name"
+  }
 }
+note "drivers without parasitics [regexp -all -line {^\s+\S+$} $annotation], $loadless of them without load"
 
 # Take the port delays of rst_ni from its worst paths
 set reset_port [get_ports rst_ni]
@@ -123,10 +133,12 @@ foreach cell [get_fanin -to $async_pins -flat -only_cells] {
 }
 note "reset tree [join $tree_cells { }]"
 
-# Keep the worst recovery and removal paths with the reset tree
+# Keep the worst paths, and the worst recovery and removal paths with the reset tree
 set paths [open $paths_path w]
 close $paths
 foreach corner $corners {
+  report_checks -path_delay min_max -corner $corner \
+    -format full_clock_expanded -fields {fanout net} >> $paths_path
   report_checks -to $async_pins -path_delay min_max -corner $corner \
     -format full_clock_expanded -fields {fanout net} >> $paths_path
 }
