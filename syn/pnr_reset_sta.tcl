@@ -79,7 +79,11 @@ foreach corner $corners {
     if {![string is double -strict $figure] || $figure > 1e20} {
       lappend findings "$corner has no $name check"
     } elseif {$figure < 0} {
-      lappend findings "$corner $name slack $figure"
+      set side [expr {$name in {setup recovery} ? "max" : "min"}]
+      set to [expr {$name in {recovery removal} ? [list -to $async_pins] : {}}]
+      set failing [find_timing_paths {*}$to -path_delay $side -corner $corner -slack_max 0 \
+        -group_path_count 100000 -endpoint_path_count 1]
+      lappend findings [format "%s %s slack %.2f on %d endpoints" $corner $name $figure [llength $failing]]
     }
   }
   note [format "corner %s setup %s hold %s recovery %s removal %s pins %d" $corner \
