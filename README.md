@@ -118,22 +118,22 @@ The requirements give no figure for UCI, so these are reported, not targets, apa
 
 ## Implementation
 
-The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells, so layout goes unit by unit, and the decoder core is laid out whole inside its clock-gated slice (`cb_core_slice`, 883,252 cells after synthesis). The table below gives the layouts at the slow (WC) and fast (BC) corners on the RTL of version 1.2: `cb_sched`, `cb_out` and `cb_csr` on commit 839f78d, `cb_tbl` on ea628f2 (with the registered release), the core units on 839f78d, 7bcf13f and 9396c1e, and `cb_core_slice` on 839f78d. `cb_llr_in` has not changed since version 1.1 and keeps its layout on that RTL (commit 4d9dd93). The repair steps of the flow keep a margin of 20 ps for setup and 8 ps for hold (16 ps for hold in `cb_tbl` and `cb_core_slice`). In every row every net is routed with no router DRC violation, no setup or hold slack is negative at either corner, and the equivalence checker proved the routed netlist equal to its RTL. `syn/README.rst` has the cell counts, run times, worst paths and the clock-gate report.
+The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells, so layout goes unit by unit, and the decoder core is laid out whole inside its clock-gated slice (`cb_core_slice`, 883,732 cells after synthesis). Inside the block every unit gets the synchronized reset on the asynchronous clear of its control registers, so each unit layout times the release of `rst_ni` with recovery and removal checks, and only `cb_top` keeps a false path on it. The table below gives the layouts at the slow (WC) and fast (BC) corners on commit 36ed4e7, whose RTL is that of the version 1.2 closure, with `cb_out` on d1a847c, which holds the STATUS.IDLE repair of the record writer. The repair steps of the flow keep a margin of 20 ps for setup and 8 ps for hold (16 ps for hold in `cb_tbl` and `cb_core_slice`). In every row every net is routed with no router DRC violation. Every unit but `cb_core_slice` has no negative setup, hold, recovery or removal slack at either corner, and the equivalence checker proved the routed netlist equal to its RTL in every unit but `cb_pe` and `cb_core_slice`, whose checks had not ended. `syn/README.rst` has the cell counts, run times, worst paths, reset paths and hold repair, and the clock-gate report.
 
-| unit | size | setup slack WC | hold slack BC | make target |
-| --- | --- | --- | --- | --- |
-| `cb_csr` (small and large build parameters) | full | 1,219.3 ps and 1,218.1 ps | 8.3 ps and 8.3 ps | `make pnr PNR_UNITS=cb_csr`, with `PNR_BUILD=large` |
-| `cb_tbl` (small and large) | full | 695.9 ps and 572.5 ps | 13.4 ps and 13.7 ps | `make pnr PNR_UNITS=cb_tbl`, with `PNR_BUILD=large` |
-| `cb_out` | full | 425.5 ps | 8.0 ps | `make pnr PNR_UNITS=cb_out` |
-| `cb_sched` (small and large) | full | 705.5 ps and 84.9 ps | 6.4 ps and 6.7 ps | `make pnr PNR_UNITS=cb_sched`, with `PNR_BUILD=large` |
-| `cb_llr_in`, version 1.1 RTL (unchanged since) | full | 707.9 ps | 2.8 ps | `make pnr PNR_UNITS=cb_llr_in` |
-| `cb_rrec` (187,539 cells) and `cb_quant` | full | 511.8 ps and 579.0 ps | 7.8 ps and 7.9 ps | `make pnr PNR_UNITS=<unit>` |
-| `cb_plan` (95,578 cells) | full | 654.3 ps | 7.5 ps | `make pnr PNR_UNITS=cb_plan` |
-| `cb_pe` (320,553 cells) | full | 210.5 ps | 5.4 ps | `make pnr PNR_UNITS=cb_pe` |
-| `cb_path` (266,745 cells), proved equal to its RTL as a whole | full | 246.2 ps | 7.6 ps | `make pnr PNR_UNITS=cb_path` |
-| `cb_core_slice` (one core with its clock gate, 883,252 cells, 1,193,804 after routing) | full | 69.4 ps | 11.1 ps | `make pnr PNR_UNITS=cb_core_slice PNR_CORES=3`, and `make pnr-equivalence PNR_UNIT=cb_core_slice EQ_WALL_S=6000` |
+| unit | size | setup slack WC | hold slack BC | recovery slack WC | removal slack BC | make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| `cb_csr` (small and large build parameters) | full | 1,207.9 ps and 1,195.0 ps | 8.0 ps and 8.4 ps | 1,667.6 ps and 1,788.9 ps | 15.7 ps and 29.2 ps | `make pnr PNR_UNITS=cb_csr`, with `PNR_BUILD=large` |
+| `cb_tbl` (small and large) | full | 411.3 ps and 85.9 ps | 14.4 ps and 14.7 ps | 1,520.9 ps and 1,565.5 ps | 84.2 ps and 72.8 ps | `make pnr PNR_UNITS=cb_tbl`, with `PNR_BUILD=large` |
+| `cb_out` | full | 429.5 ps | 7.6 ps | 1,771.7 ps | 52.4 ps | `make pnr PNR_UNITS=cb_out` |
+| `cb_sched` (small and large) | full | 622.3 ps and 256.7 ps | 5.5 ps and 6.6 ps | 1,387.3 ps and 993.0 ps | 51.2 ps and 66.6 ps | `make pnr PNR_UNITS=cb_sched`, with `PNR_BUILD=large` |
+| `cb_llr_in` | full | 720.5 ps | 1.6 ps | 1,812.5 ps | 50.5 ps | `make pnr PNR_UNITS=cb_llr_in` |
+| `cb_rrec` (188,034 cells) and `cb_quant` | full | 466.6 ps and 542.5 ps | 8.0 ps and 7.6 ps | 692.5 ps and 1,566.2 ps | 171.0 ps and 40.1 ps | `make pnr PNR_UNITS=<unit>` |
+| `cb_plan` (95,578 cells) | full | 664.7 ps | 7.8 ps | 1,257.9 ps | 109.8 ps | `make pnr PNR_UNITS=cb_plan` |
+| `cb_pe` (320,553 cells) | full | 214.2 ps | 5.2 ps | 1,227.7 ps | 122.4 ps | `make pnr PNR_UNITS=cb_pe` |
+| `cb_path` (266,745 cells), proved equal to its RTL as a whole | full | 282.0 ps | 7.4 ps | 602.1 ps | 61.5 ps | `make pnr PNR_UNITS=cb_path` |
+| `cb_core_slice` (one core with its clock gate, 883,732 cells, 1,196,227 after routing) | full | -93.9 ps (fails) | -0.6 ps (fails) | 397.6 ps | 124.3 ps | `make pnr PNR_UNITS=cb_core_slice PNR_CORES=3 EQ_WALL_S=6000` |
 
-`cb_core_slice` was laid out whole at full size in 67 minutes, with the gated clock timed through its clock tree and the clock-gate cell (enable slack +1,691 ps setup, +354 ps hold, 123,284 of its 123,287 registers behind the gate). Its equivalence check in the same run ran out of the default 1,800 s without an answer, and a second check of the routed netlist, against the final RTL of the slice, passed in 1,214 s. The worst setup path of the slice and of most units starts at an input, which a unit run charges the full input budget of the SDC. After the layout, the deinterleaver walk gained a pairwise sum of its merged lanes for synthesis, proved equal to the earlier RTL with `make eq-rtl EQ_UNIT=cb_rrec`, and the routed slice was proved equal to the RTL with that sum. `cb_top` has no layout.
+`cb_core_slice` fails its layout check. Its worst setup path runs from the input `pair_i`, which the unit run charges the full input budget of the SDC, through 28 hold buffers (1,105 ps) to the code size of a UCI segment, and its worst hold path at BC from the read data of the rate recovery to the channel data of the quantizer. Inside `cb_top`, `pair_i` comes from the pair register of `cb_sched`. The gated clock is timed through its clock tree and the clock-gate cell (enable slack +1,633 ps setup, +358 ps hold, 123,284 of the 123,287 registers behind the gate). The worst setup path of most units also starts at an input. The smallest hold margin among the passing units is that of `cb_llr_in`, 1.6 ps on a RAM write-data input, where an independent timing with OpenSTA (`make pnr-reset-sta PNR_UNIT=cb_llr_in`) gives -2.30 ps. `cb_top` has no layout.
 
 ## Building and testing
 
