@@ -190,7 +190,7 @@ The scheduler answers a doorbell with ``doorbell_done_i`` and a result on ``door
 
 ``CORE_STATUS`` is built from ``core_busy_i`` and ``core_state_i`` without a register stage. Bits 11 to 8 decode the offline state (2) of each core, and bits 23 to 16 carry the raw states. ``STATUS`` bit 11 is ``owed_nonempty_i``. ``CORE_ONLINE`` resets to ``NUM_CORES`` ones and drives ``core_online_o`` directly.
 
-``STATUS.IDLE`` is ``idle_i``, which ``cb_top`` drives high while no fill is open (``fill_active_o`` of ``cb_llr_in``), no image read is outstanding (``dma_active_o`` of ``cb_tbl``, high while its AR request waits and until its last read beat) and no record burst is open (``burst_active_o`` of ``cb_out``). Records that wait in ``cb_out`` or in the reorder buffer do not hold it low. They show in ``STATUS`` bit 10, which is high while the reorder buffer holds an entry or ``busy_o`` of ``cb_out`` is high.
+``STATUS.IDLE`` is ``idle_i``, which ``cb_top`` drives high while no fill is open (``fill_active_o`` of ``cb_llr_in``), no image read is outstanding (``dma_active_o`` of ``cb_tbl``, high from its ``ARVALID`` to the last read beat of the burst) and no record burst is open (``burst_active_o`` of ``cb_out``). Records that wait in ``cb_out`` or in the reorder buffer do not hold it low. They show in ``STATUS`` bit 10, which is high while the reorder buffer holds an entry or ``busy_o`` of ``cb_out`` is high.
 
 LLR ingest
 ----------

@@ -951,7 +951,7 @@ The bit-exact model has no clock, so ``cb_sweep`` estimates the cycles of a deco
 Mutants
 -------
 
-``scripts/mutants.py`` keeps one-line RTL faults in ``dv/mutants/table.tsv``, each with its old and new text and the test that must catch it. The first draw gave 30 rows, 15 in control logic and 15 in the datapath. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds. A draw can be kept to chosen files (``--paths``) and to the lines new or changed since a revision (``--since``). Rows m32 to m41 were drawn that way with seed 2, five control and five datapath, from the lines of the abort, owed-fill and drain logic in ``cb_sched``, ``cb_sched_rob``, ``cb_sched_claim``, ``cb_sched_live``, ``cb_sched_stage``, ``cb_llr_in``, ``cb_csr``, ``cb_core`` and ``cb_core_slice`` changed since the commit that specified that logic. The core slice rows are checked by ``core-slice``. Rows m48 to m61 were drawn with seed 3, six control and six datapath, from the lines of ``cb_rrec``, ``cb_rrec_walk``, ``cb_quant``, the ``cb_plan`` and ``cb_path`` files and ``cb_core`` that changed for UCI segments since the commit that added the UCI types to the shared package. The lines of m49, m50 and then m60 were rewritten soon after they were drawn, so those rows left the table and m60, m61 and m62 were drawn in their place. Of these rows, m51, m52, m54, m59 and m61 were run when they were drawn and killed, and m62 survived and was proved equivalent. Rows m63 to m74 were drawn with seed 4, six control and six datapath, from the lines of ``cb_csr``, ``cb_out``, ``cb_sched``, ``cb_sched_rob``, ``cb_sched_stage`` and ``cb_sched_uci`` changed for UCI jobs since release 1.0. None of them fell on ``cb_csr``. Rows m75 to m91 were drawn for version 1.2 in three draws. Seed 5 drew five control and five datapath rows (m75 to m84) from the lines of ``rtl/front``, ``rtl/core`` and ``rtl/top`` that changed for N = 1,024 since version 1.1 (commit ab016c5). Seed 6 drew three control and three datapath rows (m85 to m90) from the lines of ``cb_rrec_walk``, ``cb_quant`` and ``cb_path_crc`` changed since the seed 3 draw, which hold the rework of the deinterleaver walk, the quantizer's boundary products and the path CRC. All six fell on the walk, which holds 38 of the 48 candidate lines, against 2 in the quantizer and 10 in the path CRC. Seed 7 drew from the lines of ``cb_csr`` changed since release 1.0. Only four of them are candidates, none of them control, so it added one datapath row (m91) and no control row. The 17 new rows are eight control and nine datapath. Because the seed 6 draw put no row on the quantizer's boundary products or the path CRC, two more draws took those files one at a time, over the same lines (changed since the seed 3 draw). Seed 8 drew from ``cb_quant``, where m78 already holds one of the two candidate lines and the other is a datapath line, and added m92. Seed 9 drew two rows from ``cb_path_crc``, m93 in the datapath and m94 on the file's only control candidate line. Seed 10 drew one datapath and one control row (m95 and m96) from the lines of ``cb_tbl`` changed since commit 839f78d, which hold the registered release and the count trees. m95 turns an addition of the count tree into a subtraction and m96 inverts the valid bit of the registered release. Both were killed by ``top-test`` when they were drawn, through the assertion ``release_no_underflow``. Seed 12 drew from the lines of ``cb_out`` changed since commit 4ee6475, which added the burst window output ``burst_active_o`` for ``STATUS.IDLE``. Its assignment is the only candidate line, because the port and the window checks are not logic lines, so the draw gave one control row (m98) and no datapath row. The idle line of ``cb_top`` changed in the same commit but was not drawn, because ``cb_top`` is not in ``MUTANT_UNITS``. A row on it would need ``cb_top`` in that list, and it would run ``top-test``, the target that the script gives ``cb_top``.
+``scripts/mutants.py`` keeps one-line RTL faults in ``dv/mutants/table.tsv``, each with its old and new text and the test that must catch it. The first draw gave 30 rows, 15 in control logic and 15 in the datapath. ``mutants.py draw`` shuffles the logic lines of ``rtl/top``, ``rtl/front`` and ``rtl/core`` once with ``shuf`` on a seeded stream, and gives each drawn line the first operator of a fixed list that applies (relational flip, logical swap, condition inversion, constant off by one, bit flip, operator swap). A line whose mutant does not compile in both builds is skipped. Later draws only add rows, and a row leaves the table only when its line is gone or it no longer builds. A draw can be kept to chosen files (``--paths``) and to the lines new or changed since a revision (``--since``). Rows m32 to m41 were drawn that way with seed 2, five control and five datapath, from the lines of the abort, owed-fill and drain logic in ``cb_sched``, ``cb_sched_rob``, ``cb_sched_claim``, ``cb_sched_live``, ``cb_sched_stage``, ``cb_llr_in``, ``cb_csr``, ``cb_core`` and ``cb_core_slice`` changed since the commit that specified that logic. The core slice rows are checked by ``core-slice``. Rows m48 to m61 were drawn with seed 3, six control and six datapath, from the lines of ``cb_rrec``, ``cb_rrec_walk``, ``cb_quant``, the ``cb_plan`` and ``cb_path`` files and ``cb_core`` that changed for UCI segments since the commit that added the UCI types to the shared package. The lines of m49, m50 and then m60 were rewritten soon after they were drawn, so those rows left the table and m60, m61 and m62 were drawn in their place. Of these rows, m51, m52, m54, m59 and m61 were run when they were drawn and killed, and m62 survived and was proved equivalent. Rows m63 to m74 were drawn with seed 4, six control and six datapath, from the lines of ``cb_csr``, ``cb_out``, ``cb_sched``, ``cb_sched_rob``, ``cb_sched_stage`` and ``cb_sched_uci`` changed for UCI jobs since release 1.0. None of them fell on ``cb_csr``. Rows m75 to m91 were drawn for version 1.2 in three draws. Seed 5 drew five control and five datapath rows (m75 to m84) from the lines of ``rtl/front``, ``rtl/core`` and ``rtl/top`` that changed for N = 1,024 since version 1.1 (commit ab016c5). Seed 6 drew three control and three datapath rows (m85 to m90) from the lines of ``cb_rrec_walk``, ``cb_quant`` and ``cb_path_crc`` changed since the seed 3 draw, which hold the rework of the deinterleaver walk, the quantizer's boundary products and the path CRC. All six fell on the walk, which holds 38 of the 48 candidate lines, against 2 in the quantizer and 10 in the path CRC. Seed 7 drew from the lines of ``cb_csr`` changed since release 1.0. Only four of them are candidates, none of them control, so it added one datapath row (m91) and no control row. The 17 new rows are eight control and nine datapath. Because the seed 6 draw put no row on the quantizer's boundary products or the path CRC, two more draws took those files one at a time, over the same lines (changed since the seed 3 draw). Seed 8 drew from ``cb_quant``, where m78 already holds one of the two candidate lines and the other is a datapath line, and added m92. Seed 9 drew two rows from ``cb_path_crc``, m93 in the datapath and m94 on the file's only control candidate line. Seed 10 drew one datapath and one control row (m95 and m96) from the lines of ``cb_tbl`` changed since commit 839f78d, which hold the registered release and the count trees. m95 turns an addition of the count tree into a subtraction and m96 inverts the valid bit of the registered release. Both were killed by ``top-test`` when they were drawn, through the assertion ``release_no_underflow``. Seed 12 drew from the lines of ``cb_out`` changed since commit 4ee6475, the lines of the burst window output ``burst_active_o`` that ``STATUS.IDLE`` follows. Its assignment is the only candidate line, because the port and the window checks are not logic lines, so the draw gave one control row (m98) and no datapath row. The idle line of ``cb_top`` changed with it but was not drawn, because ``cb_top`` is not in ``MUTANT_UNITS``. A row on it would need ``cb_top`` in that list, and it would run ``top-test``, the target that the script gives ``cb_top``.
 
 A row finds its line by its old text. The table's line number is taken when that line holds the text, and otherwise the nearest line with the same text, so a row whose line number has fallen behind can land on another line with the same text. When you change an RTL file, move the line numbers of its rows to the lines they were drawn on. Two rows had moved that way by version 1.1. m29 was drawn on the boundary shadow arm of the register block's write check, but its line number had come as close to the owed-clear arm, which has the same text, and it ran there. The formatter had aligned the line of m28, the clear of ``evt_loaded_o`` in every cycle out of reset, so its old text named only the reset arm, and it ran there. m29 now names its own line again, and m28 was redrawn on its aligned line with the same bit flip. A note in the waiver column that begins with ``redrawn:`` says why a row's text changed. It is not a waiver and excuses no survivor. Every row now names the line that holds its text, traced from the commit that last set the row's line through every later change of its file. The later rework of the deinterleaver walk, the quantizer's boundary products and the path CRC, and the UCI cover points, changed no row's drawn line, so no other row was redrawn and none left the table. Version 1.2 moved the lines of 31 rows. Each was traced from its version 1.1 line through the change of its file and keeps its mutation on its present line, and the controls of m41 and m68 moved with their lines. The N = 1,024 core dropped ``fe_invalid_q`` from ``cb_core``, so the lines of m51 (the plan drop on a retire) and m59 (the reset of ``fe_invalid_q``) are gone and both rows left the table. Every other row still builds.
 
