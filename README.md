@@ -92,8 +92,8 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level runs, from random contents, version 1.2 (commit 461ab77, in its `.ci/run`) | 90% | 99.4% of lines and 98.6% of branches over both builds, every unit at 98.5% of lines and 96.9% of branches or more (99.4% and 98.5% from the top-level runs alone); 51 of 51 cover points hit. The same figures on commit fb0c786. Version 1.1 (commit 4d9dd93): 98.9% and 98.3%, 38 of 38 | `make coverage` |
 | mutants, version 1.2 (N = 1,024) | every one killed, proved equivalent or waived (at most two) | 90 rows: 79 killed, 8 proved equivalent, 2 waived and 1 survivor listed below (m86). m95 and m96 were run with `scripts/mutants.py run --units cb_tbl` on commit f95cc14, m97 with `--ids m97` on commit 4946788, and m98 with `--ids m98` on commit 54d5ef5. The whole `make mutants-prove`, which runs the four miters with their controls and the eqy proofs of m09, m25, m62 and m63, passed in 32 minutes 15 seconds on commit cea3b69 (`make -j2`), and m62 was proved again on the final deinterleaver walk. m51 and m59 left the table with `fe_invalid_q`. Version 1.1 (commit 4c018c6): 68 rows, 58 killed, 8 proved equivalent and 2 waived. | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
-| small build after synthesis, slow corner, 2,604 ps, version 1.2 (commit 62bb3fd) | no negative slack, and at least 100 ps in the plain report | +174.7 ps in the plain report, 13 ps on the synthesis tool's layout estimate, 968,487 cells (commit d064e5a, before the pairwise sum of the walk: +83.1 ps; commit 9f1966f: +241 ps, 966,303 cells; version 1.1: +243 ps, 712,530 cells; release 1.0: +185 ps, 548,510 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
-| large build after synthesis, slow corner, 2,604 ps, version 1.2 (commit 4946788) | as above | +162.1 ps in the plain report, 10 ps on the layout estimate, 3,608,879 cells (commit d064e5a, with the registered release but before the pairwise sum of the walk: +142.4 ps; commit 9f1966f, before both: +31 ps; version 1.1: +110 ps, 2,687,201 cells; release 1.0: +173 ps, 2,054,149 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
+| small build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | no negative slack, and at least 100 ps in the plain report | +242.1 ps in the plain report, 40 ps on the synthesis tool's layout estimate, 968,866 cells, 140,102 registers (commit 62bb3fd, before the STATUS.IDLE repair: +174.7 ps, 968,487 cells; version 1.1: +243 ps, 712,530 cells; release 1.0: +185 ps, 548,510 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
+| large build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | as above | +155.4 ps in the plain report, 10 ps on the layout estimate, 3,610,154 cells, 508,369 registers (commit 4946788: +162.1 ps, 3,608,879 cells; version 1.1: +110 ps, 2,687,201 cells; release 1.0: +173 ps, 2,054,149 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
 | synthesized netlists of both builds, from X in the simulator, version 1.2 (small build synthesized on commit 62bb3fd, large on 4946788) | pass top-level tests and leave reset with every control output known | small: `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` pass; large: `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` pass (`uci_long` decodes N = 1,024 segments, on all four cores at once in the large build); every testbench line about the tests equal to the RTL run; the control outputs known on every checked edge after each of 14 (small) and 13 (large) resets. The large netlist of d064e5a passed the same tests. | `make netlist-sim` (`make netlist-sim-build` for each build) |
 
 The requirements give no figure for UCI, so these are reported, not targets, apart from the deinterleaver's rate, which the specification sets. Decoder cycles count from the first operation to the result, as for DCI.
@@ -156,7 +156,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
 | The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` (small) and `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` (large). Only the control outputs are checked for known values after reset, not the address and data outputs. No routed netlist and no run with timing from SDF has been simulated. | netlist simulation run time |
 | The CI time pinned to two cores was not measured on the release commit or on versions 1.1 and 1.2. `make ci` takes 120 minutes of processor time, so on two cores it cannot come under an hour. | processor time of the CI sets, and the time taken by the release runs |
-| `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, because routing took 5.5 ps of the 8.3 ps that the hold repair left. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
+| `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, on a path from a register to the write data of a RAM macro, whose hold time is 50 ps. Its hold repair aims at 16 ps, and routing took 13 ps of that. OpenSTA on the same routed netlist and parasitics gives 0.09 ps (`make pnr-reset-sta PNR_UNIT=cb_llr_in`), and on the layout with the default 8 ps margin it gave -2.30 ps where the router gave 1.6 ps. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
 | The layout check counts a net as routed when it has any wire, so an open inside a partly routed net would not be found. No PDK DRC or LVS was run on any unit. | no ASAP7 sign-off deck in the flow |
 | `make synth` and `make elab-large` of a unit other than `cb_top` at the large build need the unit's own parameter names in `PARAMS_large` on the command line. Only the layout flow takes them from `syn/pnr_units.mk`. | the builds are defined for `cb_top` |
 | The deinterleaver takes 8 LLRs a cycle in its walk, but short segments carry its fixed latency: from the start to the stored values, E_r = 32 takes 11 cycles (2.9 LLRs a cycle) and E_r = 100 takes 20 (5.0), against at least 4 a cycle averaged over a codeword. Longer segments reach 7.6 (E_r = 1,000) and 7.95 (E_r = 8,192). | gather latency and the walk's three pipeline stages |
