@@ -1005,7 +1005,7 @@ The miter ``dv/formal/mutants/cb_rrec_walk.sby`` holds the walk's input checks a
    * - m86 proof and control
      - undecided after 1,500 s, control difference found in 38 s. k-induction at depth 20 without a helper invariant failed its induction step in 61 s.
 
-The whole ``make mutants-prove`` passed on commit cea3b69 in 32 minutes 15 seconds under ``make -j2`` (2,773 s of processor time), and the times in the table above, except those of m86, are from that run. The pairwise sum of the deinterleaver walk changed ``cb_rrec_walk`` after that run, so ``mutants.py prove m62`` was run again on the RTL of commit f799c76, which holds it, and proved m62 equivalent in 637 s. The record writer gained its burst window output after that run, so the proofs of its rows were run again on the RTL of commit 214f2c4: ``mutants.py prove`` proved m64 equivalent in its miter in 60 s, with its control found in 10 s, and m25 and m63 with eqy in 841 s and 846 s. No other proof covers a module that changed after cea3b69. The large-build proof of m41 ran beside the other proofs for most of it. An earlier run of the four miter proofs alone, one at a time on commit 839f78d, passed in 32 minutes 22 seconds, with the large-build proof of m41 in 1,843 s.
+The whole ``make mutants-prove`` passed on commit cea3b69 in 32 minutes 15 seconds under ``make -j2`` (2,773 s of processor time), and the times in the table above, except those of m86, are from that run. The pairwise sum of the deinterleaver walk changed ``cb_rrec_walk`` after that run, so ``mutants.py prove m62`` was run again on the RTL of commit f799c76, which holds it, and proved m62 equivalent in 637 s. The record writer gained its burst window output after that run, so the proofs of its rows were run again on the RTL of commit 214f2c4: ``make mutants-prove-m64`` proved m64 equivalent in its miter in 60 s, ``make mutants-control-m64`` found its control in 10 s, and ``make mutants-prove-m25`` and ``make mutants-prove-m63`` proved those rows with eqy in 841 s and 846 s. No other proof covers a module that changed after cea3b69. The large-build proof of m41 ran beside the other proofs for most of it. An earlier run of the four miter proofs alone, one at a time on commit 839f78d, passed in 32 minutes 22 seconds, with the large-build proof of m41 in 1,843 s.
 
 ``make mutants`` took 15 minutes 18 seconds on the 83 rows with two rows at a time (``MUTANT_JOBS=2``, 1,823 s of processor time), while other jobs held the 8-core machine at a load average of about 20. The ``top-test`` baseline took 170 s, and the longest rows were the ``core-slice`` rows (m33 and m37, 98 s and 66 s) and the two ``top-test`` rows (m28 and m29, 79 s and 96 s). The first run on the 83 rows, with m91 still on ``top-test`` (142 s), took 13 minutes 38 seconds at a lower load. CI runs three rows at a time. On version 1.1 the 68 rows took 18 minutes 46 seconds with three rows at a time on a more heavily loaded machine. The large-build proof of m41 took 1,843 s on version 1.1, beyond the 1,200 s limit that ``make mutants-prove`` gives other proofs, which is listed in the README's known issues.
 
