@@ -5,6 +5,10 @@ RESET_STA_THREADS ?= 2
 RESET_STA_DIR ?= $(abspath $(BUILD_DIR))/reset_sta
 RESET_STA_SDC ?= $(pnr_results)/6_final.sdc
 
+# Corners of one run. Both corners of cb_pe (0.55 M cells) take 9 GB, so where memory is short,
+# run WC and then BC, each with its own RESET_STA_DIR.
+RESET_STA_CORNERS ?= WC BC
+
 # Standard cells of a corner (SS or FF), then the RAM macros, which have one corner only
 reset_sta_cells = AO_RVT_%_nldm_211120.lib.gz INVBUF_RVT_%_nldm_220122.lib.gz \
   OA_RVT_%_nldm_211120.lib.gz SEQ_RVT_%_nldm_220123.lib SIMPLE_RVT_%_nldm_211120.lib.gz
@@ -24,7 +28,7 @@ pnr-reset-sta:
 	@mkdir -p $(reset_sta_out)
 	@rc=0; \
 	CB_DESIGN=$(PNR_UNIT) RESET_STA_RESULTS=$(pnr_results) RESET_STA_SDC=$(RESET_STA_SDC) \
-	  RESET_STA_OUT=$(reset_sta_out) RESET_STA_CORNERS="WC BC" \
+	  RESET_STA_OUT=$(reset_sta_out) RESET_STA_CORNERS="$(RESET_STA_CORNERS)" \
 	  RESET_STA_LIBS_WC="$(call reset_sta_libs,SS)" RESET_STA_LIBS_BC="$(call reset_sta_libs,FF)" \
 	  $(STA) -no_splash -threads $(RESET_STA_THREADS) -exit $(CURDIR)/syn/pnr_reset_sta.tcl \
 	  < /dev/null > $(reset_sta_out)/sta.log 2>&1 || rc=$$?; \
