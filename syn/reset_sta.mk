@@ -5,8 +5,8 @@ RESET_STA_THREADS ?= 2
 RESET_STA_DIR ?= $(abspath $(BUILD_DIR))/reset_sta
 RESET_STA_SDC ?= $(pnr_results)/6_final.sdc
 
-# Corners of one run. Both corners of cb_pe (0.55 M cells) take 9 GB, so where memory is short,
-# run WC and then BC, each with its own RESET_STA_DIR.
+# Each corner is timed in a run of its own, because OpenSTA 3.1.0 gives other figures for the
+# second corner when both are defined in one run (cb_llr_in BC hold 0.09 ps there, 2.98 ps alone).
 RESET_STA_CORNERS ?= WC BC
 
 # Standard cells of a corner (SS or FF), then the RAM macros, which have one corner only
@@ -25,14 +25,16 @@ pnr-reset-sta:
 	@test -n "$(PNR_UNIT)" || { echo "error: set PNR_UNIT" >&2; exit 1; }
 	@test -f $(pnr_results)/6_final.spef || { echo "error: no routed layout in $(pnr_results)" >&2; exit 1; }
 	@echo "pnr-reset-sta: $(PNR_UNIT) ($(PNR_BUILD)) into $(reset_sta_out)"
-	@mkdir -p $(reset_sta_out)
 	@rc=0; \
-	CB_DESIGN=$(PNR_UNIT) RESET_STA_RESULTS=$(pnr_results) RESET_STA_SDC=$(RESET_STA_SDC) \
-	  RESET_STA_OUT=$(reset_sta_out) RESET_STA_CORNERS="$(RESET_STA_CORNERS)" \
-	  RESET_STA_LIBS_WC="$(call reset_sta_libs,SS)" RESET_STA_LIBS_BC="$(call reset_sta_libs,FF)" \
-	  $(STA) -no_splash -threads $(RESET_STA_THREADS) -exit $(CURDIR)/syn/pnr_reset_sta.tcl \
-	  < /dev/null > $(reset_sta_out)/sta.log 2>&1 || rc=$$?; \
-	grep -hE '^(reset_sta|Error)' $(reset_sta_out)/sta.log || tail -20 $(reset_sta_out)/sta.log; \
+	for corner in $(RESET_STA_CORNERS); do \
+	  mkdir -p $(reset_sta_out)/$$corner; \
+	  CB_DESIGN=$(PNR_UNIT) RESET_STA_RESULTS=$(pnr_results) RESET_STA_SDC=$(RESET_STA_SDC) \
+	    RESET_STA_OUT=$(reset_sta_out)/$$corner RESET_STA_CORNERS=$$corner \
+	    RESET_STA_LIBS_WC="$(call reset_sta_libs,SS)" RESET_STA_LIBS_BC="$(call reset_sta_libs,FF)" \
+	    $(STA) -no_splash -threads $(RESET_STA_THREADS) -exit $(CURDIR)/syn/pnr_reset_sta.tcl \
+	    < /dev/null > $(reset_sta_out)/$$corner/sta.log 2>&1 || rc=$$?; \
+	  grep -hE '^(reset_sta|Error)' $(reset_sta_out)/$$corner/sta.log || tail -20 $(reset_sta_out)/$$corner/sta.log; \
+	done; \
 	echo "pnr-reset-sta: figures of the router"; \
 	grep -h '^corner' $(reset_sta_signoff) || echo "pnr-reset-sta: no sign-off report of the router"; \
 	if [ $$rc -ne 0 ]; then echo "pnr-reset-sta: $(PNR_UNIT) FAILED (exit $$rc)" >&2; fi; \
