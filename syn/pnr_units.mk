@@ -24,7 +24,7 @@ PNR_UTILIZATION_cb_core_slice = 40
 PNR_HOLD_MARGIN_cb_tbl = 16
 
 # Aim hold repair of cb_llr_in higher, because routing left it 1.6 ps of hold slack at BC
-# and a second timing analysis of the same layout found -2.3 ps.
+# on the write data of a RAM macro with the default margin.
 PNR_HOLD_MARGIN_cb_llr_in = 16
 
 # Aim hold repair of the core slice higher, because its whole layout on the release 1.0 RTL

@@ -118,7 +118,7 @@ The requirements give no figure for UCI, so these are reported, not targets, apa
 
 ## Implementation
 
-The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells, so layout goes unit by unit, and the decoder core is laid out whole inside its clock-gated slice (`cb_core_slice`, 883,732 cells after synthesis). Inside the block every unit gets the synchronized reset on the asynchronous clear of its control registers, so each unit layout times the release of `rst_ni` with recovery and removal checks, and only `cb_top` keeps a false path on it. The table below gives the layouts at the slow (WC) and fast (BC) corners on commit 36ed4e7, whose RTL is that of the version 1.2 closure, with `cb_out` on d1a847c, which holds the STATUS.IDLE repair of the record writer. The repair steps of the flow keep a margin of 20 ps for setup and 8 ps for hold (16 ps for hold in `cb_tbl` and `cb_core_slice`). In every row every net is routed with no router DRC violation. Every unit but `cb_core_slice` has no negative setup, hold, recovery or removal slack at either corner, and the equivalence checker proved the routed netlist equal to its RTL in every unit but `cb_pe` and `cb_core_slice`, whose checks had not ended. `syn/README.rst` has the cell counts, run times, worst paths, reset paths and hold repair, and the clock-gate report.
+The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells, so layout goes unit by unit, and the decoder core is laid out whole inside its clock-gated slice (`cb_core_slice`, 883,732 cells after synthesis). Inside the block every unit gets the synchronized reset on the asynchronous clear of its control registers, so each unit layout times the release of `rst_ni` with recovery and removal checks, and only `cb_top` keeps a false path on it. The table below gives the layouts at the slow (WC) and fast (BC) corners on commit 36ed4e7, whose RTL is that of the version 1.2 closure, with `cb_out` on d1a847c, which holds the record writer's burst window output, and `cb_llr_in` on 4088893, which differs from 36ed4e7 only in its hold repair margin. The repair steps of the flow keep a margin of 20 ps for setup and 8 ps for hold (16 ps for hold in `cb_tbl`, `cb_llr_in` and `cb_core_slice`), at 50 % utilization. In every row every net is routed with no router DRC violation. Every unit but `cb_core_slice` has no negative setup, hold, recovery or removal slack at either corner, and the equivalence checker proved its routed netlist equal to its RTL. `syn/README.rst` has the cell counts, run times, worst paths, reset paths and hold repair, and the clock-gate report.
 
 | unit | size | setup slack WC | hold slack BC | recovery slack WC | removal slack BC | make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -126,18 +126,18 @@ The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one con
 | `cb_tbl` (small and large) | full | 411.3 ps and 85.9 ps | 14.4 ps and 14.7 ps | 1,520.9 ps and 1,565.5 ps | 84.2 ps and 72.8 ps | `make pnr PNR_UNITS=cb_tbl`, with `PNR_BUILD=large` |
 | `cb_out` | full | 429.5 ps | 7.6 ps | 1,771.7 ps | 52.4 ps | `make pnr PNR_UNITS=cb_out` |
 | `cb_sched` (small and large) | full | 622.3 ps and 256.7 ps | 5.5 ps and 6.6 ps | 1,387.3 ps and 993.0 ps | 51.2 ps and 66.6 ps | `make pnr PNR_UNITS=cb_sched`, with `PNR_BUILD=large` |
-| `cb_llr_in` | full | 720.5 ps | 1.6 ps | 1,812.5 ps | 50.5 ps | `make pnr PNR_UNITS=cb_llr_in` |
+| `cb_llr_in` | full | 718.8 ps | 2.8 ps | 1,814.3 ps | 49.0 ps | `make pnr PNR_UNITS=cb_llr_in` |
 | `cb_rrec` (188,034 cells) and `cb_quant` | full | 466.6 ps and 542.5 ps | 8.0 ps and 7.6 ps | 692.5 ps and 1,566.2 ps | 171.0 ps and 40.1 ps | `make pnr PNR_UNITS=<unit>` |
 | `cb_plan` (95,578 cells) | full | 664.7 ps | 7.8 ps | 1,257.9 ps | 109.8 ps | `make pnr PNR_UNITS=cb_plan` |
 | `cb_pe` (320,553 cells) | full | 214.2 ps | 5.2 ps | 1,227.7 ps | 122.4 ps | `make pnr PNR_UNITS=cb_pe` |
 | `cb_path` (266,745 cells), proved equal to its RTL as a whole | full | 282.0 ps | 7.4 ps | 602.1 ps | 61.5 ps | `make pnr PNR_UNITS=cb_path` |
-| `cb_core_slice` (one core with its clock gate, 883,732 cells, 1,196,227 after routing) | full | -93.9 ps (fails) | -0.6 ps (fails) | 397.6 ps | 124.3 ps | `make pnr PNR_UNITS=cb_core_slice PNR_CORES=3 EQ_WALL_S=6000` |
+| `cb_core_slice` (one core with its clock gate, 883,732 cells, 1,196,227 after routing) | full | -93.9 ps (fails) | -0.6 ps (fails) | 397.6 ps | 124.3 ps | `make pnr PNR_UNITS=cb_core_slice PNR_CORES=3 EQ_WALL_S=6000` on commit 36ed4e7, at 50 % utilization |
 
-`cb_core_slice` fails its layout check. Its worst setup path runs from the input `pair_i`, which the unit run charges the full input budget of the SDC, through 28 hold buffers (1,105 ps) to the code size of a UCI segment, and its worst hold path at BC from the read data of the rate recovery to the channel data of the quantizer. Inside `cb_top`, `pair_i` comes from the pair register of `cb_sched`. The gated clock is timed through its clock tree and the clock-gate cell (enable slack +1,633 ps setup, +358 ps hold, 123,284 of the 123,287 registers behind the gate). The worst setup path of most units also starts at an input. The smallest hold margin among the passing units is that of `cb_llr_in`, 1.6 ps on a RAM write-data input, where an independent timing with OpenSTA (`make pnr-reset-sta PNR_UNIT=cb_llr_in`) gives -2.30 ps. `cb_top` has no layout.
+`cb_core_slice` fails its layout check. Setup misses at WC by 93.9 ps on a path from the input `pair_i`, which the unit run charges the full input budget of the SDC, through 28 hold buffers (1,105 ps) to the code size of a UCI segment, and hold misses at BC by 0.6 ps between the rate recovery and the quantizer. Its reset release meets both checks, and its gated clock is timed through the clock tree and the clock-gate cell (enable slack +1,633 ps setup, +358 ps hold, 123,284 of the 123,287 registers behind the gate). A second layout at 40 % utilization (`PNR_UTILIZATION_cb_core_slice`, commit d086b77) stopped in detailed routing when the machine's disk was full, and gave no figures. The worst setup path of most units starts at an input, which a unit run charges the full input budget of the SDC. The smallest hold margin is that of `cb_llr_in`, 2.8 ps on a RAM write-data input, where an independent timing of the same routed layout with OpenSTA (`make pnr-reset-sta PNR_UNIT=cb_llr_in`) gives 2.98 ps. `cb_top` has no layout.
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6, SciPy 1.17.1 and importlib-resources 7.1.0) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds are built once each under Verilator with line and branch coverage and run as several processes with a share of the tests each (three shares for each small set, five for the small UCI set, eight for the large set and seven for the large UCI set), and their coverage is merged with core-level runs of the `core-test` and `core-n1024` sequences under Verilator (`core-cov`); those runs are the top-level tests. The two coverage builds compile on four jobs of their own beside make's job slots. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Every simulation, the top-level sets included, starts its design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off). On a clean clone of commit 6349d23 (version 1.2 after its closure) with an empty home folder, `.ci/run` passed in 1,132 s (18 minutes 52 seconds) on four jobs of the otherwise idle 8-core machine. Commit 461ab77, whose RTL and tests are the same, passed in 1,464 s while a synthesis of the large build and a netlist simulation ran beside it. The run of the landed commit e0abe6b, before those changes, passed in 1,212 s on four jobs of the otherwise idle machine, as the landing reported it. Earlier, commit f8bcd5f passed in 1,624 s beside another run. Version 1.1 took 1,982 s on an idle machine (commit 83f9c1f), and release 1.0 23 minutes 22 seconds. The time pinned to two cores was not measured (see the known issues). Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6, SciPy 1.17.1 and importlib-resources 7.1.0) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds are built once each under Verilator with line and branch coverage and run as several processes with a share of the tests each (three shares for each small set, five for the small UCI set, eight for the large set and seven for the large UCI set), and their coverage is merged with core-level runs of the `core-test` and `core-n1024` sequences under Verilator (`core-cov`); those runs are the top-level tests. The two coverage builds compile on four jobs of their own beside make's job slots. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Every simulation, the top-level sets included, starts its design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off). On a clean clone of commit 952ac10, which holds the present RTL and tests, with an empty home folder, `.ci/run` passed in 3,907 s on four jobs while a layout of the core slice, the netlist simulation of the large build and other runs shared the 8-core machine, with 99.4% of lines, 98.6% of branches and 51 of 51 cover points. On commit 6349d23 (version 1.2 after its closure) it passed in 1,132 s (18 minutes 52 seconds) on four jobs of the otherwise idle machine. Commit 461ab77, whose RTL and tests are the same, passed in 1,464 s while a synthesis of the large build and a netlist simulation ran beside it. The run of the landed commit e0abe6b, before those changes, passed in 1,212 s on four jobs of the otherwise idle machine, as the landing reported it. Earlier, commit f8bcd5f passed in 1,624 s beside another run. Version 1.1 took 1,982 s on an idle machine (commit 83f9c1f), and release 1.0 23 minutes 22 seconds. The time pinned to two cores was not measured (see the known issues). Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
 
 py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing per 38.212. py3gpp also has no code block segmentation, no parity-check bits and no channel interleaver, so the generator writes these for UCI from 38.212 as well. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
 
@@ -151,12 +151,13 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The false-alarm target is not shown for the 3-bit sets: the ratio is 1.00, but with 5 alarms over 1,200,000 candidates its 95% range reaches 4.35. The harness flags ib3 at AL 4, A = 12 (3 alarms against 1). | statistics |
 | Below a code's 1% point, at LLRs 1 dB smaller, the stop bits end many frames that would decode (at AL 8, A = 140, -3.5 dB, ib4 fails 97.6% of frames with termination on and 20.0% with it off). The calibration holds the allowance only at and above the 1% point, as specified, so a demapper with a larger scale error loses DCIs there. | calibration range |
 | The calibration used 300 frames a point, not 800, and its byte-for-byte repeat was run on the earlier threshold rule only (the boundaries and stop bits it gave are unchanged since). | calibration run time |
+| `cb_core_slice` has no layout that passes with the reset release timed. At 50 % utilization (commit 36ed4e7) it misses setup at WC by 93.9 ps, on a path from the input `pair_i` through 28 hold buffers placed for the 30 ps minimum input delay, after detailed routing took 238 ps of the slack that the repair after global routing left, and hold at BC by 0.6 ps. Its recovery and removal checks pass (397.6 ps and 124.3 ps). The second layout, at 40 % utilization (commit d086b77), left 205.6 ps at the same register after global routing but stopped in detailed routing when the machine's disk was full. The slice's equivalence check with the reset timed was not completed. Its last passing layout is the one of the version 1.2 closure, with the reset untimed. | layout run time and disk space |
 | `cb_top` has no layout, and no DRC or LVS has been run with the PDK's rule decks. | layout run time, no ASAP7 sign-off deck in the flow |
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters. The timing changes to `cb_pe`, the path sequencer, `cb_plan_tree` and `cb_path_post` were checked by the tests and assertions only, not by `eq-rtl`. | proof run time, new ports |
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
 | The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` (small) and `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` (large). Only the control outputs are checked for known values after reset, not the address and data outputs. No routed netlist and no run with timing from SDF has been simulated. | netlist simulation run time |
 | The CI time pinned to two cores was not measured on the release commit or on versions 1.1 and 1.2. `make ci` takes 120 minutes of processor time, so on two cores it cannot come under an hour. | processor time of the CI sets, and the time taken by the release runs |
-| `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, on a path from a register to the write data of a RAM macro, whose hold time is 50 ps. Its hold repair aims at 16 ps, and routing took 13 ps of that. OpenSTA on the same routed netlist and parasitics gives 0.09 ps (`make pnr-reset-sta PNR_UNIT=cb_llr_in`), and on the layout with the default 8 ps margin it gave -2.30 ps where the router gave 1.6 ps. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
+| `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, on a path from a register to the write data of a RAM macro, whose hold time is 50 ps. Its hold repair aims at 16 ps, and routing took 13 ps of that. OpenSTA on the same routed netlist and parasitics gives 2.98 ps (`make pnr-reset-sta PNR_UNIT=cb_llr_in`), and the layout with the default 8 ps margin had 1.6 ps from the router. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
 | The layout check counts a net as routed when it has any wire, so an open inside a partly routed net would not be found. No PDK DRC or LVS was run on any unit. | no ASAP7 sign-off deck in the flow |
 | `make synth` and `make elab-large` of a unit other than `cb_top` at the large build need the unit's own parameter names in `PARAMS_large` on the command line. Only the layout flow takes them from `syn/pnr_units.mk`. | the builds are defined for `cb_top` |
 | The deinterleaver takes 8 LLRs a cycle in its walk, but short segments carry its fixed latency: from the start to the stored values, E_r = 32 takes 11 cycles (2.9 LLRs a cycle) and E_r = 100 takes 20 (5.0), against at least 4 a cycle averaged over a codeword. Longer segments reach 7.6 (E_r = 1,000) and 7.95 (E_r = 8,192). | gather latency and the walk's three pipeline stages |
