@@ -33,7 +33,11 @@ def read_json(path, problems):
 def read_slack(text, what, problems):
     """Slack in ps. A minus sign fails even where the figure rounds to zero, and a slack that
     is not a finite number below 1e29 means that no path was timed, which fails too."""
-    value = float(text)
+    try:
+        value = float(text)
+    except ValueError:
+        fail(problems, f"{what}: unparsed slack {text!r}")
+        return math.nan
     if text.startswith("-"):
         fail(problems, f"{what}: negative slack {text} ps")
     if not math.isfinite(value) or abs(value) >= 1e29:
@@ -85,6 +89,8 @@ def read_signoff(path, problems):
         elif kind == "cells":
             figures["cells"] = int(match.group(1))
             figures["macros"] = int(match.group(2))
+        elif kind == "unrouted_net":
+            figures.setdefault("unrouted_names", []).append(match.group(1))
         elif kind == "die":
             figures["die_width"] = float(match.group(1))
             figures["die_height"] = float(match.group(2))
@@ -130,10 +136,15 @@ def check_unit(work, nickname):
     final = read_json(logs / "6_report.json", problems)
 
     # Check every net routed
+    unrouted = figures.pop("unrouted_names", [])
     if "nets_unrouted" not in figures:
         fail(problems, "no net count in 6_signoff.rpt")
     elif figures["nets_unrouted"] != 0:
         fail(problems, f"{figures['nets_unrouted']} nets unrouted")
+    elif unrouted:
+        fail(problems, f"net {unrouted[0]} unrouted, though the count gives none")
+    elif figures["nets_routed"] == 0:
+        fail(problems, "no routed net in 6_signoff.rpt")
 
     # Check the router's DRC count
     drc = route.get("detailedroute__route__drc_errors")
@@ -199,7 +210,22 @@ def layout_folder(root, entry):
     return unit, build, root / (unit if build == "default" else f"{unit}_{build}")
 
 
+def read_verdict(path):
+    """First word of the equivalence result. A pass must stand alone in the file."""
+    if not path.is_file():
+        return "not run"
+    words = path.read_text().split()
+    if not words:
+        return "empty"
+    if words[0] == "pass" and len(words) > 1:
+        return "unparsed"
+    return words[0]
+
+
 def summarize(root, entries):
+    if not entries:
+        print("pnr_check: FAIL no unit to summarize")
+        return 1
     header = ("unit", "build", "cells", "macros", "die um2", "setup WC", "hold WC", "setup BC",
               "hold BC", "recovery WC", "removal BC", "DRC", "layout", "equivalence", "time s")
     rows = [header]
@@ -210,7 +236,7 @@ def summarize(root, entries):
         equivalence = work / "equivalence.txt"
         run_time = work / "time.txt"
         figures = json.loads(layout.read_text()) if layout.is_file() else {}
-        verdict = equivalence.read_text().split()[0] if equivalence.is_file() else "not run"
+        verdict = read_verdict(equivalence)
         seconds = run_time.read_text().strip() if run_time.is_file() else "-"
 
         def value(key, digits=0):
