@@ -1075,6 +1075,9 @@ On a clean clone of commit 1372754 with an empty home folder and nothing else ru
    * - ``tables-check``
      - images regenerate identically, layout, CRC-32 and decoding through the committed sets
      - yes
+   * - ``test-pnr-check``
+     - the layout sign-off check (``syn/pnr_check.py``) on small hand-made report sets in ``dv/tests/cases/pnr_check``. The good set must pass and every other set must fail, among them a negative or unparsable slack at either corner, a missing recovery and removal line, a worst setup or hold slack larger than the recovery or removal slack, unrouted nets, DRC violations, a missing report and any equivalence result but a lone pass. A summary over several units must fail when one of them failed.
+     - yes
    * - ``test-cb-ram``, ``test-cb-out``, ``test-cb-out-small``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-path-mem``, ``test-cb-path-uci``, ``test-cb-dec``
      - the unit testbenches
      - yes
