@@ -22,7 +22,7 @@ set_output_delay -min $output_delay_min -clock core_clk [all_outputs]
 # on the clock, so the pin is not timed there. In every other design rst_ni is the
 # synchronized reset on the asynchronous clear of the control registers, so it keeps the
 # port delays above and its release is timed by the recovery and removal checks.
-if {![info exists ::env(CB_DESIGN)]} {
+if {![info exists ::env(CB_DESIGN)] || $::env(CB_DESIGN) eq ""} {
   error "cb.sdc: CB_DESIGN is not set, so the reset cannot be constrained"
 }
 if {$::env(CB_DESIGN) eq "cb_top"} {
