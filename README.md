@@ -64,7 +64,7 @@ There are two builds of `cb_top`: the large build with four decoder cores, 144-u
 - 32 processing elements a path, LUT f and g and a metric table per depth, pointer-based lazy copy of indices, partial sums and decoded bits, a pipelined sorter, per-path CRC with RNTI masking, path-metric checkpoints with thresholds by code class, and CRC-based early termination.
 - Table store of 20 banks with DMA image loading, CRC-32 check, staged commit by set mask, a generation counter and per-bank reference counts.
 - Records written in bursts of up to eight with a space check against the host read index and no burst across a 4 KB boundary, and job-done and ring-threshold interrupts.
-- UCI jobs of up to 128 codewords, each with A from 12 to 1,706 and E from 32 to 8,192, split into one or two segments by 38.212 with CRC6 or CRC11, parity-check bits and the channel interleaver. Each segment is a pair of its own and can decode on any core. Codewords that fail the range, fill or slot checks are reported invalid without decoding.
+- UCI jobs of up to 128 codewords, each with A from 12 to 1,706 and E from 32 to 8,192, split into one or two segments as 3GPP TS 38.212 (Multiplexing and channel coding) section 6.3.1 gives, with CRC6 or CRC11, parity-check bits and the channel interleaver. Each segment is a pair of its own and can decode on any core. Codewords that fail the range, fill or slot checks are reported invalid without decoding.
 - A channel deinterleaver that walks the interleaver's triangle with incremental addresses, up to 8 LLRs a cycle, with exact sums saturated to ±511 at the readout.
 - UCI code construction in hardware (N from K_r with n_max = 10, pre-freezing for any E, the parity-check positions with the minimum-row-weight one, the frozen filler bit) and decoding with parity-check leaves as dynamic frozen bits, five parity bits and a CRC register per path, and up to 1,012 payload bits a segment.
 - Mother codes of N = 1,024 for UCI segments: a tenth decoding depth that reads the depth-9 tables, 1,024 recovered values and channel indices a core, ten index-memory stages, 1,024 decoded bits and partial sums a path, and segment payloads of up to 1,012 bits, which a core hands to the reorder buffer in two beats of 512 bits.
@@ -103,11 +103,11 @@ The requirements give no figure for UCI, so these are reported, not targets, apa
 | decoder cycles at L = 8, CRC11 code at N = 256 (A = 200, E = 256) | 356 | `make core-uci-measure` |
 | decoder cycles at L = 8, CRC11 code at N = 512 (A = 200, E = 500; A = 501, E = 512 with K_r = 512) | 618; 487 | `make core-uci-measure` |
 | decoder cycles at L = 8, parity-check code at N = 64 (A = 12, E = 64; A = 19, E = 56) | 133; 165 | `make core-uci-measure` |
-| deinterleaver, LLRs a cycle from the start to the stored values, every request granted (at least 4) | 7.95 at E_r = 8,192, 7.58 at 1,000, 5.00 at 100 and 2.91 at 32 | `make test-cb-front` |
+| deinterleaver, LLRs a cycle from the start to the stored values, every request granted (at least 4) | 7.95 at E_r = 8,192, 7.58 at 1,000, 5.00 at 100 and 2.91 at 32 with a gather read latency of two cycles (seeds 2 and 5), and 7.94, 7.52, 4.76 and 2.67 with three (seed 1) | `make test-cb-front SEED=2`, `make test-cb-front` |
 | gap of the bit-exact model to floating-point CA-SCL at 1% codeword error, 4-bit (3-bit), for A = 16, E = 72 (parity-check code at N = 64), A = 200, E = 500 (CRC11 at N = 512) and A = 401, E = 1,151 (two segments), 20,000 codewords a point | 0.19 (0.46), 0.21 (0.46) and 0.17 (0.52) dB; with LLRs 1 dB below the stated scale 0.21 (0.48), 0.21 (0.48) and 0.15 (0.38) dB, all within the DCI limits of 0.3 and 0.7 dB | `make sweep-uci SWEEP_THREADS=2` (commit 3b52731, repeated with the same figures on f45b693) |
 | RTL against the bit-exact model, 2,000 codewords of each of the three sweep codes with the ib4 and the ib3 sets, each at the model's 1% point | 0 mismatches over 16,000 segments | `make core-agree CORE_AGREE_POINTS= CORE_AGREE_JOBS=1` (commit 2ce3631) |
 | RTL against the bit-exact model, 2,000 codewords at each of three further UCI points (A = 12, E = 64; A = 200, E = 500; A = 401, E = 1,101 in two segments) with the ib4 sets | 0 mismatches over 8,000 segments, with 24,000 DCI frames also equal | `make core-agree` (commit bb82e24) |
-| UCI jobs at the ports, every record checked against the model | 13 tests pass on each build at seed 1, and in the simulator at seeds 2 and 3 (ten of them also at 4); 9 more tests outside the CI sets pass on each build | `make top-uci`, and in CI `top-cov-uci` and `top-cov-ucilarge`; `make top-uci-new`, `make top-uci-extra` |
+| UCI jobs at the ports, every record checked against the model | 30 tests pass on the small build and 29 on the large build (all but `uci_index_wrap`) at seed 1 (commit 952ac10, in its `.ci/run`). The 13 tests of version 1.1 also passed in the simulator at seeds 2 and 3 (ten of them also at 4) | `top-cov-uci` and `top-cov-ucilarge` in CI, `make top-uci` in the simulator |
 | record writer: no record over an unread slot, `RING_WR` never past an unacknowledged record | proved by k-induction at depth 3 with rings of 1, 4, 8 and 32,768 slots, all five covers reached | `make formal` (`formal-out-*`) |
 | decoder cycles at L = 8, N = 1,024 segments with K_r = 65 (A = 54, E = 1,024), 511 (A = 500, E = 1,000), 864 (A = 1,706, E = 2,000, each segment) and 1,023 (A = 1,012, E = 1,087) | 416, 1,297, 1,265 and 999 | `make core-n1024-measure` |
 | front end of an N = 1,024 segment at E_r = 8,192 (A = 200), every request granted, from the start to the stored values and to the last channel row written | 1,032 and 1,075 cycles | `make test-cb-front` |
@@ -137,9 +137,19 @@ The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one con
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6, SciPy 1.17.1 and importlib-resources 7.1.0) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds are built once each under Verilator with line and branch coverage and run as several processes with a share of the tests each (three shares for each small set, five for the small UCI set, eight for the large set and seven for the large UCI set), and their coverage is merged with core-level runs of the `core-test` and `core-n1024` sequences under Verilator (`core-cov`); those runs are the top-level tests. The two coverage builds compile on four jobs of their own beside make's job slots. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Every simulation, the top-level sets included, starts its design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off). On a clean clone of commit 952ac10, which holds the present RTL and tests, with an empty home folder, `.ci/run` passed in 3,907 s on four jobs while a layout of the core slice, the netlist simulation of the large build and other runs shared the 8-core machine, with 99.4% of lines, 98.6% of branches and 51 of 51 cover points. On commit 6349d23 (version 1.2 after its closure) it passed in 1,132 s (18 minutes 52 seconds) on four jobs of the otherwise idle machine. Commit 461ab77, whose RTL and tests are the same, passed in 1,464 s while a synthesis of the large build and a netlist simulation ran beside it. The run of the landed commit e0abe6b, before those changes, passed in 1,212 s on four jobs of the otherwise idle machine, as the landing reported it. Earlier, commit f8bcd5f passed in 1,624 s beside another run. Version 1.1 took 1,982 s on an idle machine (commit 83f9c1f), and release 1.0 23 minutes 22 seconds. The time pinned to two cores was not measured (see the known issues). Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6, SciPy 1.17.1 and importlib-resources 7.1.0) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds are built once each under Verilator with line and branch coverage and run as several processes with a share of the tests each (three shares for each small set, five for the small UCI set, eight for the large set and seven for the large UCI set), and their coverage is merged with core-level runs of the `core-test` and `core-n1024` sequences under Verilator (`core-cov`); those runs are the top-level tests. The two coverage builds compile on four jobs of their own beside make's job slots. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Every simulation, the top-level sets included, starts its design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off). `.ci/run` passed on four jobs of the 8-core machine in the runs of the table below. The time pinned to two cores was not measured (see the known issues). Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
 
-py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing per 38.212. py3gpp also has no code block segmentation, no parity-check bits and no channel interleaver, so the generator writes these for UCI from 38.212 as well. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
+| commit | RTL and tests | machine | `.ci/run` time |
+| --- | --- | --- | --- |
+| 952ac10 | present, on a clean clone with an empty home folder | shared with a layout of the core slice, the netlist simulation of the large build and other runs | 3,907 s, with 99.4% of lines, 98.6% of branches and 51 of 51 cover points |
+| 6349d23 | version 1.2 after its closure | otherwise idle | 1,132 s |
+| 461ab77 | those of 6349d23 | shared with a synthesis of the large build and a netlist simulation | 1,464 s |
+| e0abe6b | version 1.2 as landed | otherwise idle | 1,212 s |
+| f8bcd5f | version 1.2, before e0abe6b | shared with another run | 1,624 s |
+| 83f9c1f | version 1.1 | idle | 1,982 s |
+| 1372754 | release 1.0 | idle | 1,402 s |
+
+py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen set without pre-freezing, and decodes with SC and no list. The test-frame generator therefore wraps py3gpp's own tables and CRC and adds N selection, puncturing, shortening and pre-freezing by 3GPP TS 38.212 (Multiplexing and channel coding) sections 5.3.1 and 5.4.1. py3gpp also has no code block segmentation, no parity-check bits and no channel interleaver, so the generator writes these for UCI from sections 5.2.1, 5.3.1.2 and 5.4.1.3 of the same specification. Agreement with py3gpp's decoder is checked at list size 1 with min-sum.
 
 ## Known issues
 
@@ -160,7 +170,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, on a path from a register to the write data of a RAM macro, whose hold time is 50 ps. Its hold repair aims at 16 ps, and routing took 13 ps of that. OpenSTA on the same routed netlist and parasitics gives 2.98 ps (`make pnr-reset-sta PNR_UNIT=cb_llr_in`), and the layout with the default 8 ps margin had 1.6 ps from the router. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
 | The layout check counts a net as routed when it has any wire, so an open inside a partly routed net would not be found. No PDK DRC or LVS was run on any unit. | no ASAP7 sign-off deck in the flow |
 | `make synth` and `make elab-large` of a unit other than `cb_top` at the large build need the unit's own parameter names in `PARAMS_large` on the command line. Only the layout flow takes them from `syn/pnr_units.mk`. | the builds are defined for `cb_top` |
-| The deinterleaver takes 8 LLRs a cycle in its walk, but short segments carry its fixed latency: from the start to the stored values, E_r = 32 takes 11 cycles (2.9 LLRs a cycle) and E_r = 100 takes 20 (5.0), against at least 4 a cycle averaged over a codeword. Longer segments reach 7.6 (E_r = 1,000) and 7.95 (E_r = 8,192). | gather latency and the walk's three pipeline stages |
+| The deinterleaver takes 8 LLRs a cycle in its walk, but short segments carry its fixed latency: from the start to the stored values, E_r = 32 takes 11 cycles (2.9 LLRs a cycle) and E_r = 100 takes 20 (5.0), against at least 4 a cycle averaged over a codeword. Longer segments reach 7.6 (E_r = 1,000) and 7.95 (E_r = 8,192). These are the figures of `make test-cb-front` with a gather read latency of two cycles (seeds 2 and 5), and a latency of three (seed 1) takes one cycle more. | gather latency and the walk's three pipeline stages |
 | Synthesis of the decoder core alone with the UCI logic (`make synth TOP=cb_core`) missed the plain report by 112 ps on the loop of the deinterleaver walk in one run of version 1.1 and met it by 115 and 169 ps in two others. The walk now decides each group from registered lane checks. At N = 1,024 the core met it by 157 ps (898,409 cells), with the worst path in the frozen-set search of the plan. | synthesis results vary between runs |
 | Mutant m86 (the room of the column after a double step in the deinterleaver walk) survives `test-cb-front` and has no proof after two attempts. It can only change the checks of the last LLRs of a segment, and for E_r of 67 or more the first double step comes after the column of LLR E_r - 1. A model of the walk's registers and checks gives the same groups for the original and the mutant at every E_r from 32 to 8,192 (`make mutants-walk-rooms`), so no legal test kills it. Its miter proof was undecided after 1,500 s with PDR, and k-induction without a helper invariant failed its induction step. A second attempt added helper invariants that tie the walk's position, rooms and remaining count to E_r and bound the mutant's room lag, which hold in the model at every E_r, but the solvers did not decide the induction step within 20 and 30 minutes. | no proof of m86 |
 | The miter proof of mutant m41 at the large build's parameters (4 cores, 16 reorder entries) takes about 1,700 to 1,850 s, beyond the 1,200 s limit that `make mutants-prove` gives every other proof, so the target gives m41 2,700 s. The scheduler miter ties off the reorder buffer's payload read port and does not compare `pay_data_o`, so the proof of m41 does not cover the UCI payload path. | proof run time |
