@@ -94,7 +94,7 @@ Each sequence also has a class phase. It decodes 21 pairs of all nine code class
 
 Two stop phases follow. Each loads a 4-bit image with every stop bit set (set 0), a 3-bit image with half of them set (set 1), and a 3-bit and a 4-bit image without stop bits (sets 2 and 3, and every set above). The boundaries send all-zero, noise-only and random candidates to sets 0 and 1 and clean ones to set 15. The phase repeats a decode, an unforced noisy candidate, a pair forced to set 2 and set 3 in turn, and another noisy candidate, of which a fifth are forced to set 0. Shortened codes at levels 1 and 2 are among them. The run fails unless stopped pairs, forced pairs past a stop bit, and forced 3-bit and 4-bit pairs on shortened codes at levels 1 and 2 all occur. A stopped pair must report 0 cycles, and a decode at least one.
 
-The result port is also held low for 2 to 12 cycles now and then (``+stall_percent``, default 2). Without kills, up to eight stopped results are held on the port until the decode ahead of them has its result, so that both result registers are offered together. The run then fails unless some results leave ahead of an earlier pair and both registers are full while the port is held. With kills, 60 % of the killed pairs that the model stops get their bit while they read their stop bit or while their result waits unseen, and ``core-kill`` fails unless some of them come back aborted. A stopped result of a killed pair counts as finished when it is first offered. ``upgrade_cases.py`` moved the saved sequences to the image format with the tail block, with one metric table for every depth and the same thresholds for every class.
+The result port is also held low for 2 to 12 cycles now and then (``+stall_percent``, default 2). Without kills, up to eight stopped results are held on the port until the decode ahead of them has its result, so that both result registers are offered together. The run then fails unless some results leave ahead of an earlier pair and both registers are full while the port is held. With kills, 60 % of the killed pairs that the model stops get their bit while they read their stop bit or while their result waits unseen, and ``core-kill`` fails unless some of them come back aborted. A stopped result of a killed pair counts as finished when it is first offered. The saved sequences use the image format with the tail block, with one metric table for every depth and the same thresholds for every class, which ``upgrade_cases.py`` writes from an older case file.
 
 UCI segments
 ~~~~~~~~~~~~
@@ -175,7 +175,7 @@ The run fails unless the UCI segments reach every N with every mode it allows, N
 
 At small E_r the time to the decode start is that of the plan build, not of the LLRs.
 
-On the RTL of commit bb82e24 every result of ``core-test``, ``core-kill``, ``core-slice``, ``core-saved``, ``core-agree-smoke``, ``core-uci-measure`` and the UCI points of ``core-agree`` at seed 1 equals the model's, with no assertion failing, and the DCI decode at N = 512, K = 164, L = 8 still takes 579 cycles. The earlier RTL of commit 0fdc731 gave the same results, also for ``core-test`` at seed 2, ``core-kill`` at seed 3 and ``core-long`` at seed 11 (3,312 pairs), and so did ``core-agree`` and ``core-verilator`` on commit 240e199. On those commits the path unit's assertion ``crc_lane_one_hot`` failed during UCI decodes, which it now skips. It checked the CRC marks of the plan's info entries, which the interface leaves undefined for a UCI segment. It failed in ``core-uci-measure`` and in the UCI simulations of ``core-agree``, where a UCI decode comes before any DCI decode. The core sequences, with DCI pairs first, did not reach it on seed 1, so ``dv/tests/cases/core_uci_crc_lanes.txt`` keeps two of those UCI segments for ``core-saved``. ``cut_case.py`` writes any pairs of a case file, with the banks, snapshot and slot they see, to a case file of their own, and ``+trace`` prints the cycle in which each pair is taken and its result handed over.
+On the RTL of commit bb82e24 every result of ``core-test``, ``core-kill``, ``core-slice``, ``core-saved``, ``core-agree-smoke``, ``core-uci-measure`` and the UCI points of ``core-agree`` at seed 1 equals the model's, with no assertion failing, and the DCI decode at N = 512, K = 164, L = 8 still takes 579 cycles. The earlier RTL of commit 0fdc731 gave the same results, also for ``core-test`` at seed 2, ``core-kill`` at seed 3 and ``core-long`` at seed 11 (3,312 pairs), and so did ``core-agree`` and ``core-verilator`` on commit 240e199, except that the path unit's assertion ``crc_lane_one_hot`` failed on those commits in the UCI decodes of ``core-uci-measure`` and ``core-agree``. The assertion checks the CRC marks of the plan's info entries, which the interface leaves undefined for a UCI segment, so it applies to DCI and PBCH decodes only. ``dv/tests/cases/core_uci_crc_lanes.txt`` keeps two UCI segments that decode before any DCI pair for ``core-saved``, because the core sequences decode DCI pairs first. ``cut_case.py`` writes any pairs of a case file, with the banks, snapshot and slot they see, to a case file of their own, and ``+trace`` prints the cycle in which each pair is taken and its result handed over.
 
 With the UCI phases ``core-test`` takes 75 s and ``core-slice`` 54 s on seed 1 (``core-test`` took 24 s without them), so they stay in the shared sequence. ``core-slice-icg`` runs the DCI pairs alone (``CORE_UCI_PAIRS=-1``), because the UCI phases triple the time of the sequence, as in ``core-test``.
 
@@ -496,7 +496,7 @@ The target then merges the data files of every share and of both core runs and r
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one function a row with its file and the reason. A row excludes the lines from ``function`` to ``endfunction``. The eight rows are constant functions that build ROM tables at elaboration (in ``cb_rrec``, ``cb_plan_frozen``, ``cb_plan_info``, ``cb_path_crc`` and ``cb_tbl``) or are called only by such functions. The UCI CRC terms of ``cb_path_crc`` (``uci_terms``), added in version 1.2, are the latest of them. They run before time zero, so no test can reach their lines.
 
-The figures below are from ``make coverage`` in ``.ci/run`` on commit fb0c786 (version 1.2, seed 1, top-level runs from random contents). The run on commit 461ab77, after the registered release, the pairwise walk sum and the two new table tests, gave the same totals in percent (99.4 % of lines, 98.6 % of branches) and hit every cover point, with 4,569 of 4,595 lines (``cb_rrec`` 513 of 518 and ``cb_tbl`` 204 of 206 at 99.0 %, both with more lines than before) and 1,584 of 1,607 branches. They merge all 26 shares of the five sets, every one of which passed, and both core runs. An earlier run on commit 0a0d0ae, whose share 8 of ``top-cov-large`` failed in ``errors`` because that test's overflowing fill was then sized for the small build's slot, gave the same totals from a merge made by hand. Both totals are above 90 %, and the lowest unit is ``cb_llr_in`` at 98.5 % of lines and ``cb_rrec`` at 96.9 % of branches. The top-level shares alone reach every line and branch point of the table but two lines of ``cb_core`` and one line and one branch of ``cb_path``, which only the core runs reach.
+The figures below are from ``make coverage`` in ``.ci/run`` on commit fb0c786 (version 1.2, seed 1, top-level runs from random contents). The run on commit 461ab77, after the registered release, the pairwise walk sum and the two new table tests, gave the same totals in percent (99.4 % of lines, 98.6 % of branches) and hit every cover point, with 4,569 of 4,595 lines (``cb_rrec`` 513 of 518 and ``cb_tbl`` 204 of 206 at 99.0 %, both with more lines than before) and 1,584 of 1,607 branches. They merge all 26 shares of the five sets, every one of which passed, and both core runs. Both totals are above 90 %, and the lowest unit is ``cb_llr_in`` at 98.5 % of lines and ``cb_rrec`` at 96.9 % of branches. The top-level shares alone reach every line and branch point of the table but two lines of ``cb_core`` and one line and one branch of ``cb_path``, which only the core runs reach.
 
 .. list-table::
    :header-rows: 1
@@ -811,8 +811,6 @@ The top-level test ``rom_tables`` and the plan unit testbench also call the cons
 
 ``make plan-coverage`` builds the plan unit testbench under Verilator with the same coverage options, runs it once and writes the annotated sources and ``report.txt`` into ``build/plan/coverage``. It is not part of ``make ci``. The report keeps the exclusions of the plan's files and lists the cover points of the other units as missing. With N = 1024 plans in the test it gave ``cb_plan`` 99.7% of its lines and 99.2% of its branches at seed 1, in about five minutes, and only the ``default`` arm of the state machine was left.
 
-Before the exclusions were introduced, on commit d3872e7, ``make coverage`` gave ``cb_tbl`` 86.3% of its lines and 95.9% of its branches, and ``cb_plan`` 87.2% and 95.1%. The new tests were then run alone under the same coverage build of both builds, and their data merged with that run. The merged data give ``cb_tbl`` 99.1% and 98.6%, ``cb_plan`` 99.7% and 99.0%, and all units together 98.2% of lines and 97.7% of branches. The points left in the two units are the ``default`` arms of their state machines. ``tbl_beats`` and ``tbl_banks`` reach no line that the other tests missed, so the gain comes from ``rom_tables``. ``make plan-coverage`` gives ``cb_plan`` 99.7% of lines and 99.0% of branches, against 86.9% and 94.1% for the unit testbench without the dropped plans and the table checks, and only the same ``default`` arm is left. The full ``make coverage`` has not been run again with the new tests.
-
 Top-level sets from random contents
 -----------------------------------
 
@@ -901,7 +899,7 @@ Record writer
 
 The harnesses also carry invariants on the unit's internal state (``fv_inv_*``), which are proved along with the rest. The proofs leave out the following:
 
-* The sorter at 8 paths, the size of the shipped decoder, because its proof did not finish within 20 minutes. It is covered by the harness simulation ``test-fv-sort-8``.
+* The sorter at 8 paths, the size of the shipped decoder, because its proof did not finish within 20 minutes. Its properties are checked only in the harness simulation ``test-fv-sort-8``.
 * The reorder buffer at more than 2 cores and 4 entries. The harness simulation also runs at 4 cores and 16 entries.
 * The scheduler's side of an expiry. The harness skips every later pair of an expired job by itself, as the scheduler must, so that the scheduler does this is left to its own testbench. That a core ends a killed pair within 32 cycles and releases its snapshot exactly once is not proved either, because no core is in the harnesses.
 * Table store counts above 3, because at most 3 snapshots are in flight. The 6-bit counts overflow only past 63 references.
@@ -959,7 +957,7 @@ A row finds its line by its old text. The table's line number is taken when that
 
 ``mutants.py prove ID`` proves a survivor equivalent to the original. A row with a planted control in ``dv/formal/mutants/controls.tsv`` is proved in a miter of its module: m37 in ``cb_core_slice``, m41 in ``cb_sched``, m64 in ``cb_out`` and m68 in ``cb_sched_uci``. There the original and the mutated module run side by side from reset, with the blocks around the mutated register cut to free outputs shared by both copies, and their outputs and the inputs of every cut block are compared in every cycle. The proofs are unbounded. ``mutants.py prove ID --control`` runs the same miter on the control, a planted change of the same register, which it must report as a difference. The scope, clock model, cut points and engine of each miter are given in its row's note in the table. Other rows are compared whole with eqy. ``make mutants-prove`` runs, outside CI, the four miter proofs with their controls and the eqy proofs of m09, m25, m62 and m63 with one job each. A miter proof is stopped after 1,200 s (m41 after 2,700 s) and an eqy proof after 2,400 s, and a proof that is stopped fails the target.
 
-The scheduler miter had not followed the reorder buffer's UCI payload RAM. It did not elaborate at the large build's parameters, because the RAM's register-file macro had no model in its file list, and its induction failed at the small build, because the reorder buffer's UCI flags were neither compared nor held equal in both copies. The miter now reads the macro's model, compares ``rec_uci_o`` and holds the UCI flags equal. The payload read port is still tied off and ``pay_data_o`` is not compared, so the proof of m41 does not cover the UCI payload path.
+The scheduler miter reads the model of the reorder buffer's register-file macro, which the large build's parameters need, compares ``rec_uci_o`` and holds the reorder buffer's UCI flags equal in both copies, without which its induction fails at the small build. The payload read port is tied off and ``pay_data_o`` is not compared, so the proof of m41 does not cover the UCI payload path.
 
 The table has 90 rows. On the version 1.2 RTL, ``make mutants`` gave rows m01 to m91 the status below, and the miter proofs were run again where their modules had changed. Rows m92 to m94 were committed before they ran and were then run alone (``mutants.py run --ids``), one row at a time. Rows m95 and m96 ran with the other ``cb_tbl`` row, m28, on commit f95cc14 (``mutants.py run --units cb_tbl --jobs 2``), and all three were killed. Row m97 was drawn with seed 11 from the lines of ``cb_rrec_walk`` changed since commit d064e5a, which hold the pairwise sum of the merged lanes and offered no control line, and ``test-cb-front`` killed it in 9 s (``mutants.py run --ids m97``). Row m98 flips the state test of ``burst_active_o``, and ``test-cb-out`` killed it in 2 s (``mutants.py run --ids m98``) through its every-cycle comparison of the window with the write slave's open bursts and the assertions ``NoBurstOutsideWindow`` and ``WindowClosesAtResponse``. The other eleven ``cb_out`` rows ran again on commit 54d5ef5 (``mutants.py run --units cb_out``), and each kept its status.
 
@@ -1009,7 +1007,7 @@ The whole ``make mutants-prove`` passed on commit cea3b69 in 32 minutes 15 secon
 
 ``make mutants`` took 15 minutes 18 seconds on the 83 rows with two rows at a time (``MUTANT_JOBS=2``, 1,823 s of processor time), while other jobs held the 8-core machine at a load average of about 20. The ``top-test`` baseline took 170 s, and the longest rows were the ``core-slice`` rows (m33 and m37, 98 s and 66 s) and the two ``top-test`` rows (m28 and m29, 79 s and 96 s). The first run on the 83 rows, with m91 still on ``top-test`` (142 s), took 13 minutes 38 seconds at a lower load. CI runs three rows at a time. On version 1.1 the 68 rows took 18 minutes 46 seconds with three rows at a time on a more heavily loaded machine. The large-build proof of m41 took 1,843 s on version 1.1, beyond the 1,200 s limit that ``make mutants-prove`` gives other proofs, which is listed in the README's known issues.
 
-Three of rows m32 to m41 first failed in ways that were not a kill. The LLR ingest test waited for ever on ``tready`` and on an active fill, and its random owed run was bounded by a cycle counter that does not advance there, so m32, m34 and m39 timed out after reporting errors. The test now fails after 100,000 cycles of either wait and counts its own loop steps. The core slice test did not check the wake-up latency, so m33 survived. It now fails when a core leaves ``StWaking`` after fewer than two cycles. The file-list rewrite for copied RTL turned the slice test's define into a path, so ``core-slice`` could not run on a mutant until the Makefile left define lines alone.
+The LLR ingest test fails after 100,000 cycles of a wait on ``tready`` or on an active fill and counts the loop steps of its random owed run, so that a mutant that stalls the unit (m32, m34 and m39) is killed and not timed out. The core slice test fails when a core leaves ``StWaking`` after fewer than two cycles, which kills m33. The file-list rewrite for copied RTL leaves define lines alone, so that ``core-slice`` runs on a mutant.
 
 Make targets
 ------------
@@ -1075,7 +1073,7 @@ On a clean clone of commit 1372754 with an empty home folder and nothing else ru
    * - ``tables-check``
      - images regenerate identically, layout, CRC-32 and decoding through the committed sets
      - yes
-   * - ``test-cb-ram``, ``test-cb-out``, ``test-cb-out-small``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-path-mem``, ``test-cb-path-uci``, ``test-cb-dec``
+   * - ``test-cb-ram``, ``test-cb-out``, ``test-cb-out-small``, ``test-cb-csr-small``, ``test-cb-csr-large``, ``test-cb-llr-in-small``, ``test-cb-llr-in-large``, ``test-cb-llr-in-evict``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-plan``, ``test-cb-front``, ``test-cb-pe``, ``test-cb-path-sort``, ``test-cb-path-mem``, ``test-cb-path-uci``, ``test-cb-dec``
      - the unit testbenches
      - yes
    * - ``test-fv-sort-2``, ``test-fv-sort-4``, ``test-fv-sort-8``, ``test-fv-rob``, ``test-fv-rob-large``, ``test-fv-tbl``, ``test-fv-out``, ``test-fv-out-small``, ``test-fv-out-large``
@@ -1203,20 +1201,17 @@ CI runs every test at seed 1. The targets below were also run at seeds 2, 3, 4 a
    * - ``top-test-a``, ``top-test-b``, ``top-large-test``, ``top-abort-test``, ``top-large-abort-test``, ``test-cb-sched-small``, ``test-cb-sched-large``, ``test-cb-dec``, ``test-cb-plan``, ``test-cb-pe``, ``core-test``, ``core-slice``, ``core-kill``
      - pass
      - pass
-   * - ``test-cb-llr-in-small``
-     - pass at seeds 2 and 3, fail at seed 4
-     - pass
 
-The seed table above was measured before the eviction fix below. The LLR ingest test is now run with ``make test-cb-llr-in-seeds``, which runs it at seeds 1 to 40 in both builds and fails if any seed fails. ``LLR_IN_SEED_FIRST`` and ``LLR_IN_SEED_LAST`` set the range, and the logs go to ``build/llr_in_seeds``. The target is not part of CI. On the RTL of this guide every seed from 1 to 40 passes in both builds.
+The LLR ingest test runs at many seeds with ``make test-cb-llr-in-seeds``, which runs it at seeds 1 to 40 in both builds and fails if any seed fails. ``LLR_IN_SEED_FIRST`` and ``LLR_IN_SEED_LAST`` set the range, and the logs go to ``build/llr_in_seeds``. The target is not part of CI. On the RTL of this guide every seed from 1 to 40 passes in both builds.
 
 The testbench empties the slots before its directed owed cases, binding the older unbound fill first so that no orphan is raised. The random owed run drives the head job's wait as a scheduler does and compares the slots and the owed-fill list tag by tag after every step, each bind and the orphan count with a reference of the fill claims. In the reference, the fills of a tag that no job has bound belong, in arrival order, to the open claims on that tag in doorbell order, and an evicted claim is dropped from that order as the interface specification gives it. After the first difference the run stops comparing and fails. Add ``+claim_trace`` to the simulator command (print it with ``make -n``) to list every claim, fill start, bind and orphan error of the random owed run.
 
-Evictions occur at small seeds 4, 5 and 28 and large seeds 3, 28 and 40. At small seeds 4 and 28 and large seed 3 the evicted claim was ahead of another owed claim on its tag. The block used to keep the evicted claim's place for those claims, so they let its fill pass and dropped the next one (``random owed step: tag d2 in 1 slots and 1 owed entries, reference 0 and 0`` at small seed 4). Each owed entry now keeps the queue position of its job, and an eviction moves every owed claim that was behind the evicted one up by one fill. ``make test-cb-llr-in-evict``, part of CI, runs small seed 4 and large seed 3, and both fail on the RTL before the fix.
+Evictions occur at small seeds 4, 5 and 28 and large seeds 3, 28 and 40. At small seeds 4 and 28 and large seed 3 the evicted claim is ahead of another owed claim on its tag. Each owed entry keeps the queue position of its job, and an eviction moves every owed claim that was behind the evicted one up by one fill, so the later claim takes the next fill of the tag. A block that kept the evicted claim's place would let that fill pass and drop the next one. ``make test-cb-llr-in-evict``, part of CI, runs small seed 4 and large seed 3.
 
 Not yet verified
 ----------------
 
-* The gated clock of a core is simulated with the PDK's model of the clock-gate cell (``core-slice-icg``) and in the netlists of both builds (``netlist-sim``). ``cb_core_slice`` was laid out once, whole, on the RTL before the timing changes, with the gated clock timed through its clock tree and the clock-gate cell and the routed netlist proved equal to that RTL, but it missed hold at BC by 2.16 ps. It has not been laid out on the release RTL, and ``cb_top`` has not been laid out.
+* The gated clock of a core is simulated with the PDK's model of the clock-gate cell (``core-slice-icg``) and in the netlists of both builds (``netlist-sim``). The layouts of ``cb_core_slice``, which time the gated clock through its clock tree and the clock-gate cell, and what they leave open are given in the guide Synthesis and layout. ``cb_top`` has not been laid out.
 * The early-termination target is met on the RTL at N = 512, K = 164, L = 8 (``make core-noise CORE_NOISE_PAIRS=2000``) but missed in the model at every A = 12 code of the accuracy table (64.3 % to 73.7 %), at AL 2 with A = 28 and 44 (69.2 % and 55.2 % with ib4) and at nine of the eleven AL 8 bucket codes of ``sweep-noise`` with ib4 (79.5 % to 96.0 %).
 * The committed images have no checkpoint thresholds, because the calibration at 300 frames a point reaches no cell with the 9,000 correct decodes that a threshold needs. ``core-checkpoint`` therefore loads thresholds of its own to end class-2 decodes at a checkpoint.
 * The 4-bit accuracy target is missed at AL 8, A = 12 (0.32 dB, the same with termination off), and at LLRs 1 dB smaller at AL 4 and AL 8 with A = 12 (``make sweep-accuracy``, 20,000 frames a point). The 3-bit target is met at every code and both scales.
