@@ -26,7 +26,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - 4. At N = 512, K = 164, L = 8 the first checkable CRC bit comes past half of the decode, so noise-only decodes that stop on CRC failure alone use about 85% of the cycles, against the 40% target.
      - high
      - Path-metric checkpoints at N/4, N/2 and 3N/4 with per-set thresholds in the table image, with the CRC test kept as the later stage.
-     - ``sweep-noise`` and ``sweep-study`` measure the share with calibrated thresholds, and ``core-test`` on the RTL. The target is still missed (see the README's known-issues list).
+     - ``sweep-noise`` and ``sweep-study`` measure the share in the model, and ``core-noise`` on the RTL. The committed images carry no checkpoint thresholds, and the target is missed at some codes in the model (see the README's known-issues list).
    * - 5. A core decodes a pair with a 4-bit set while its front end prepares the next pair with a 3-bit set, and the next pair decodes with the wrong metric table and clamping.
      - medium
      - Each half of the core-local table copy also holds the metric table, mode and termination thresholds, and swaps with the channel memory and the plan.
@@ -46,7 +46,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - 9. One core's PE array with programmable f and g tables is over 200,000 cells as one layout unit.
      - medium
      - The PE array is built from eight lane modules plus its memories, and layout goes unit by unit.
-     - Synthesis of ``cb_pe`` alone gives about 274,000 cells. Layout has not been run.
+     - ``make pnr PNR_UNITS=cb_pe`` lays out ``cb_pe`` alone (320,553 cells after synthesis at version 1.2, see the guide Synthesis and layout).
    * - 10. Four cores gathering level-16 candidates share one buffer port and one table port, so the last front end takes about 720 cycles against an 810-cycle decode.
      - medium
      - The table copy is skipped when the idle half already holds the same bank and load serial.
@@ -187,7 +187,7 @@ The plan was revised for UCI decoding (parity-check bits, CRC6 and CRC11, segmen
    * - 25. Segment 0 is dispatched with generation 7 in the cycle of a commit and segment 1 a cycle later with generation 8, or the two segments' sums fall on either side of a boundary. One set and generation field misreports a segment.
      - medium
      - Each segment has its own status, metric, cycles, set and generation in the UCI record header.
-     - top-level ``uci_commit_sweep`` (a commit swept across the cycles between the two dispatches) and ``uci_sets`` on both builds, every record checked against the model at each segment's own generation
+     - top-level ``uci_commit_second`` (a commit swept across the cycles between the two dispatches and then across the second segment's dispatch) and ``uci_sets`` on both builds, every record checked against the model at each segment's own generation
    * - 26. A = 20, E = 8,000 gives N = 256 and is valid, but it needs 75 units and the small build's slot has 64.
      - medium
      - The interface specification states the slot limit (6,912 LLRs in the small build, 15,552 in the large one), beyond which a codeword is invalid.
