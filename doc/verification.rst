@@ -926,8 +926,8 @@ The bit-exact model has no clock, so ``cb_sweep`` estimates the cycles of a deco
      - fails when
      - in ``make ci``
    * - ``sweep-smoke``
-     - encoder check, 300 accuracy frames a point at level 8, A = 140, and 2,000 noise-only frames at level 8, A = 12, Es/N0 0 dB
-     - the encoder differs from the generator, a run does not complete, or the noise-only targets are missed
+     - encoder check, 300 accuracy frames a point at level 8, A = 140, 2,000 noise-only frames at level 8, A = 12, Es/N0 0 dB, a 200-frame loss split and a 200-frame calibration run
+     - the encoder differs from the generator, a run does not complete, or the calibration run exceeds an allowance. A missed target is printed only
      - yes
    * - ``sweep-accuracy``
      - ``SWEEP_FRAMES`` (20,000) frames a point for levels 2, 4 and 8 at A = 12 and 140, 4-bit and 3-bit sets
@@ -942,8 +942,8 @@ The bit-exact model has no clock, so ``cb_sweep`` estimates the cycles of a deco
      - the bit-exact model has more than 1.5 times the float decoder's false alarms, or the share exceeds 40 %
      - no
    * - ``sweep-calibrate``
-     - recalibrates the termination thresholds C1 to C3 and regenerates the table images
-     - a run does not complete
+     - calibrates the boundaries, stop bits and thresholds C1 to C3 and regenerates the table images
+     - a run does not complete or exceeds its allowance
      - no
 
 Mutants
