@@ -547,7 +547,7 @@ The figures below are from ``make coverage`` in ``.ci/run`` on commit fb0c786 (v
      - 4,535/4,561 (99.4 %)
      - 1,584/1,607 (98.6 %)
 
-In the earlier run on commit 0a0d0ae, merged over one build's shares alone by hand, the small build reached 99.1 % of lines and 97.9 % of branches and the large build 98.5 % and 97.1 % without its share 8. No make target prints these per-build figures. The small build misses only ``KillBetweenBeats`` and ``KillAfterSecondBeat`` of the cover points, which no top-level run can reach (see Cover points). In the run on commit fb0c786 the report names ``top-cov-a`` and ``top-cov-large`` as the sets that reach each of the three points of ``cb_llr_in`` below. In version 1.1 the large build's shares missed three cover points of ``cb_llr_in`` (``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow``), which only set A of the small build reached, once each. Version 1.2 therefore runs the tests of set A that reach them, ``owed``, ``doorbell`` and ``errors``, in the large build's set too, in its last share (``top-cov-large-8``). The overflowing fill of ``errors`` is sized by the slot of the build for that, because with 70 units it overflowed only the small build's slot.
+The small build misses only ``KillBetweenBeats`` and ``KillAfterSecondBeat`` of the cover points, which no top-level run can reach (see Cover points). In the run on commit fb0c786 the report names ``top-cov-a`` and ``top-cov-large`` as the sets that reach each of the three points of ``cb_llr_in`` below. The tests ``owed``, ``doorbell`` and ``errors`` of set A reach the cover points ``OwedEviction``, ``OrphanWhileWaiting`` and ``Overflow`` of ``cb_llr_in``, so the large build's set runs them too, in its last share (``top-cov-large-8``). The overflowing fill of ``errors`` is sized by the slot of the build, so that it overflows the large build's slot as well.
 
 Version 1.1 (commit 4d9dd93, five sets and the core-test run) gave 4,425/4,473 lines (98.9 %) and 1,575/1,602 branches (98.3 %). Release 1.0 (commit 1372754, three sets, before the UCI logic) gave 3,339/3,364 lines (99.3 %) and 1,220/1,238 branches (98.5 %). On commit 7bc97dc the core build took 66 s of processor time in Verilator and 376 s to compile, and its run 52 s. In the version 1.2 run, ``core-cov-test`` took 75 s of processor time (598 results) and ``core-cov-n1024`` 20 s (57 results).
 
