@@ -2,7 +2,7 @@
 
 Castlebar-SCL is a 5G NR downlink polar blind decoder in SystemVerilog. It decodes PDCCH candidates, PBCH and polar-coded UCI with CRC-aided successive-cancellation list decoding at list sizes 2, 4 and 8 on 4-bit (or 3-bit) LUT-quantized LLRs, for mother codes of up to 512 bits in the downlink and 1,024 bits for UCI. A host posts jobs over AXI4-Lite, streams the LLRs of a monitoring occasion or of UCI codewords over AXI4-Stream, and receives one 32-byte record per candidate-size pair, or a header slot and up to seven payload slots per UCI codeword, in a ring in host memory.
 
-This is version 1.2. Version 1.1 added UCI decoding to release 1.0, and version 1.2 decodes UCI segments whose mother code has N = 1,024, so every UCI payload size from 12 to 1,706 bits decodes. The identification register reads 0xCB5C0102 (block 0xCB5C, version 1.2), as `sw/cb_regs.h` and `doc/interface.rst` give it. The DCI and PBCH results and cycle counts of release 1.0 are unchanged. `STATUS.IDLE` reads 1 whenever no AXI transaction is outstanding and no fill is open, whatever records wait, so a host that has set `CTRL.STOP` can reset the block once `IDLE` reads 1, and the reset drops the records that wait. Every unit layout times the release of the synchronized reset with recovery and removal checks, and only `cb_top`, where `rst_ni` feeds the reset synchronizer alone, keeps a false path on it. Both builds are synthesized with more than 100 ps in the plain report, both netlists pass their top-level tests, and `make mutants-prove` passed as a whole on commit cea3b69, with the proofs of the record writer's rows repeated on its present RTL, while mutant m86 still has no proof (see the known issues). The table store now counts a decode's release of its table banks one cycle after the result hand-over, for timing, which no DCI or PBCH result or cycle count shows.
+This is version 1.2. Version 1.1 added UCI decoding to release 1.0, and version 1.2 decodes UCI segments whose mother code has N = 1,024, so every UCI payload size from 12 to 1,706 bits decodes. The identification register reads 0xCB5C0102 (block 0xCB5C, version 1.2), as `sw/cb_regs.h` and `doc/interface.rst` give it. The DCI and PBCH results and cycle counts of release 1.0 are unchanged. `STATUS.IDLE` reads 1 whenever no AXI transaction is outstanding and no fill is open, whatever records wait, so a host that has set `CTRL.STOP` can reset the block once `IDLE` reads 1, and the reset drops the records that wait. Every unit layout times the release of the synchronized reset with recovery and removal checks, and only `cb_top`, where `rst_ni` feeds the reset synchronizer alone, keeps a false path on it. Both builds are synthesized with more than 100 ps in the plain report, both netlists pass the top-level tests of `make netlist-sim`, and `make mutants-prove` passed as a whole on commit cea3b69, with the proofs of the record writer's rows repeated on its present RTL, while mutant m86 still has no proof (see the known issues). The table store now counts a decode's release of its table banks one cycle after the result hand-over, for timing, which no DCI or PBCH result or cycle count shows.
 
 There are two builds of `cb_top`: the large build with four decoder cores, 144-unit LLR slots and 16 reorder entries, and the small build with one core, 64-unit slots and 4 reorder entries.
 
@@ -165,7 +165,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | `cb_top` has no layout, and no DRC or LVS has been run with the PDK's rule decks. | layout run time, no ASAP7 sign-off deck in the flow |
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters. The timing changes to `cb_pe`, the path sequencer, `cb_plan_tree` and `cb_path_post` were checked by the tests and assertions only, not by `eq-rtl`. | proof run time, new ports |
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
-| The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` (small) and `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` (large). Only the control outputs are checked for known values after reset, not the address and data outputs. No routed netlist and no run with timing from SDF has been simulated. | netlist simulation run time |
+| The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` (small) and `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` (large), and `idle_stop` and `idle_ring` on both. Only the control outputs are checked for known values after reset, not the address and data outputs. No routed netlist and no run with timing from SDF has been simulated. | netlist simulation run time |
 | The CI time pinned to two cores was not measured on the release commit or on versions 1.1 and 1.2. `make ci` takes 120 minutes of processor time, so on two cores it cannot come under an hour. | processor time of the CI sets, and the time taken by the release runs |
 | `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, on a path from a register to the write data of a RAM macro, whose hold time is 50 ps. Its hold repair aims at 16 ps, and routing took 13 ps of that. OpenSTA on the same routed netlist and parasitics gives 2.98 ps (`make pnr-reset-sta PNR_UNIT=cb_llr_in`), and the layout with the default 8 ps margin had 1.6 ps from the router. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
 | The layout check counts a net as routed when it has any wire, so an open inside a partly routed net would not be found. No PDK DRC or LVS was run on any unit. | no ASAP7 sign-off deck in the flow |
