@@ -137,7 +137,7 @@ The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one con
 
 ## Building and testing
 
-The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6, SciPy 1.17.1 and importlib-resources 7.1.0) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds are built once each under Verilator with line and branch coverage and run as several processes with a share of the tests each (three shares for each small set, five for the small UCI set, eight for the large set and seven for the large UCI set), and their coverage is merged with core-level runs of the `core-test` and `core-n1024` sequences under Verilator (`core-cov`); those runs are the top-level tests. The two coverage builds compile on four jobs of their own beside make's job slots. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Every simulation, the top-level sets included, starts its design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off). `.ci/run` passed on four jobs of the 8-core machine in the runs of the table below. The time pinned to two cores was not measured (see the known issues). Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
+The test command is `.ci/run`. It installs the Python packages at pinned versions (py3gpp 0.6.0, NumPy 2.4.6, SciPy 1.17.1 and importlib-resources 7.1.0) and runs `make ci` on as many jobs as there are cores, at most four. `make ci` runs the ROM package check, the format check, lint of both builds with Verilator `-Wall` and slang, the synthesis lint of both builds (`make elab`), coverage (`make coverage`), the proofs (`make formal`) and every self-checking test (`make test`), which includes the unit and core testbenches, the proof harnesses, the model tests and the mutants. The top-level CI sets of both builds are built once each under Verilator with line and branch coverage and run as several processes with a share of the tests each (three shares for each small set, five for the small UCI set, eight for the large set and seven for the large UCI set), and their coverage is merged with core-level runs of the `core-test` and `core-n1024` sequences under Verilator (`core-cov`). The Verilator runs of the sets are the top-level tests of CI. The two coverage builds compile on four jobs of their own beside make's job slots. `make coverage` fails below 90% of RTL lines or branches, and `make formal` fails on a proof that fails, ends undecided or times out. Every simulation, the top-level sets included, starts its design from random register and memory contents drawn from `SEED` (`RANDOM_INIT=0` turns that off). `.ci/run` passed on four jobs of the 8-core machine in the runs of the table below. The time pinned to two cores was not measured (see the known issues). Single tests are make targets listed in `doc/verification.rst`. The simulator runs of the top-level sets (`top-test`, `top-large-test`) and the long runs (`core-long`, `core-agree`, `core-noise`, `core-stop-time`, `top-long`, `top-abort-test`, `top-large-abort-test`, `top-large-throughput`, `top-planted`, `test-cb-llr-in-seeds`, `mutants-prove`, `eq-rtl`, the `sweep-*` targets, `synth`, `netlist-sim` and `pnr`) are outside CI. The tools behind the targets are described in `tools/README.rst`.
 
 | commit | RTL and tests | machine | `.ci/run` time |
 | --- | --- | --- | --- |
