@@ -1014,7 +1014,7 @@ Make targets
 
 ``make ci`` runs ``rom``, ``format``, ``lint``, ``elab``, ``coverage``, ``formal`` and ``test``. Under ``make -j`` the longest chains start first, in this order: the large coverage build with the shares of its set, the small coverage build with the shares of sets A and B, ``mutants``, the proofs ``tbl-prove`` and ``rob-prove``, and ``core-slice-icg``. ``test`` runs every target marked yes below, the mutants included. No simulation runs twice in one ``make ci``: the harness simulations belong to both ``formal`` and ``test``, and the top-level CI sets run once, under Verilator, for ``test`` and ``coverage`` alike. The pair sequences of ``core-test`` and ``core-n1024`` run twice, in the simulator and under Verilator for ``core-cov``. Only the baseline runs of the mutants (Mutants) repeat tests on an unchanged copy of the RTL. The DPI code of each unit and core testbench (its own C++ file with the bit-exact model) is built once into a shared library in ``build/dpi``, which every run of that testbench loads, instead of being compiled again by the simulator on every run. The ``.ci/run`` script installs py3gpp 0.6.0, NumPy and SciPy, prints the tool versions and runs ``make ci`` on as many jobs as there are cores, at most four.
 
-On a clean clone of commit 1372754 with an empty home folder and nothing else running on the 8-core machine, ``.ci/run`` passed in 23 minutes 22 seconds on four jobs (1,397 s for ``make ci``, 120 minutes of processor time), with the top-level sets from random contents and the shares described above. The time pinned to two cores has not been measured on this layout; with 120 minutes of processor time it cannot come under an hour. On version 1.2, the landed commit e0abe6b passed in 1,212 s on four jobs of the idle machine, and commit 6349d23, with the registered release, the pairwise walk sum and the two new table tests, passed in 1,132 s on four jobs of the idle machine (1,464 s for the same tests on 461ab77 beside a synthesis of the large build and a netlist simulation). Earlier, before the shares, ``.ci/run`` took 50 minutes 47 seconds on four jobs (commit b3a5ba2) and 70 minutes 30 seconds pinned to two cores (commit 5325046), the two runs side by side, with ``top-cov-large`` as the long pole.
+On a clean clone of commit 1372754 with an empty home folder and nothing else running on the 8-core machine, ``.ci/run`` passed in 23 minutes 22 seconds on four jobs (1,397 s for ``make ci``, 120 minutes of processor time), with the top-level sets from random contents and the shares described above. The time pinned to two cores has not been measured on this layout. With 120 minutes of processor time it cannot come under an hour. On version 1.2, the landed commit e0abe6b passed in 1,212 s on four jobs of the idle machine, and commit 6349d23, with the registered release, the pairwise walk sum and the two new table tests, passed in 1,132 s on four jobs of the idle machine (1,464 s for the same tests on 461ab77 beside a synthesis of the large build and a netlist simulation). Earlier, before the shares, ``.ci/run`` took 50 minutes 47 seconds on four jobs (commit b3a5ba2) and 70 minutes 30 seconds pinned to two cores (commit 5325046), the two runs side by side, with ``top-cov-large`` as the long pole.
 
 ``make -j4 ci`` on commit 8c3a3c8 (seed 1, top-level runs from zero contents), on an empty build folder, passed in 66 minutes 41 seconds with 113 minutes of processor time. Other jobs held the 8-core machine at a load average of 12 to 25 throughout, so that time is no measure of CI on an idle machine. The processor times of the longest jobs are in the table below. The large build took 16 minutes in Verilator and 32 minutes to compile, mostly on a single job while short tests held the other slots, so the coverage builds now compile on jobs of their own. Note also that make starts a target whose prerequisites finish during its pass over the targets only on its next pass, so in that run the small shares started 8 minutes after their build and ``core-slice-icg`` 14 minutes after its pair sequence, once every short test had been started. The run on an idle machine is given above.
 
