@@ -26,7 +26,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - 4. At N = 512, K = 164, L = 8 the first checkable CRC bit comes past half of the decode, so noise-only decodes that stop on CRC failure alone use about 85% of the cycles, against the 40% target.
      - high
      - Path-metric checkpoints at N/4, N/2 and 3N/4 with per-set thresholds in the table image, with the CRC test kept as the later stage.
-     - ``sweep-noise`` and ``sweep-study`` measure the share in the model, and ``core-noise`` on the RTL. The committed images carry no checkpoint thresholds, and the target is missed at some codes in the model (see the README's known-issues list).
+     - ``sweep-noise`` measures the share in the model, and ``core-noise`` on the RTL (``sweep-study``, which compares checkpoint statistics, was not run on the committed images). The committed images carry no checkpoint thresholds, and the target is missed at some codes in the model (see the README's known-issues list).
    * - 5. A core decodes a pair with a 4-bit set while its front end prepares the next pair with a 3-bit set, and the next pair decodes with the wrong metric table and clamping.
      - medium
      - Each half of the core-local table copy also holds the metric table, mode and termination thresholds, and swaps with the channel memory and the plan.
