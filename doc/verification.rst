@@ -1218,4 +1218,4 @@ Not yet verified
 * The false-alarm target is shown for ib4 (0 alarms against 5, 95 % range of the ratio 0 to 1.09) but not for ib3 (5 against 5, range 0.23 to 4.35), because neither decoder gives enough alarms in 200,000 noise-only candidates per code (``make sweep-falsealarm``).
 * The sorter is proved at 2 and 4 paths only. At 8 paths its properties are checked in simulation. The reorder-buffer proof covers the scheduler's expiry and skip behaviour only as its harness drives it.
 * ``model-agree`` compares at L = 1 with min-sum on repetition codes and PBCH only, because py3gpp 0.6.0 works at N = 512 without pre-freezing and decodes with SC and no list. The list decoders of both models are compared with no outside implementation.
-* The netlist runs start from X, not from random contents. The netlists of both builds of version 1.2 have run the tests that ``netlist-sim`` lists, ``uci_long`` with its N = 1,024 segments among them. The two small CI sets ran on an older netlist of the small build (``netlist-sim-long``), and the abort, long and large-build sets have not run on a netlist.
+* The netlist runs start from X, not from random contents. The netlists of both builds of version 1.2 have run the tests that ``netlist-sim`` lists, ``uci_long`` with its N = 1,024 segments among them, and ``idle_stop`` and ``idle_ring``. The two small CI sets ran on an older netlist of the small build (``netlist-sim-long``), and the abort, long, UCI and large-build sets have not run on a netlist.
