@@ -30,9 +30,9 @@ Unit tree
      - two ``cb_ram_sp`` of ``SLOT_UNITS`` x 7 rows of 128 bits, four owed entries in registers
      - 1
    * - ``cb_sched``
-     - ``top/cb_sched.sv``, ``top/cb_sched_stage.sv``, ``top/cb_sched_deadline.sv``, ``top/cb_sched_walk.sv``, ``top/cb_sched_pick.sv``, ``top/cb_sched_rob.sv``, ``top/cb_sched_claim.sv``, ``top/cb_sched_live.sv``
+     - ``top/cb_sched.sv``, ``top/cb_sched_stage.sv``, ``top/cb_sched_deadline.sv``, ``top/cb_sched_walk.sv``, ``top/cb_sched_uci.sv``, ``top/cb_sched_pick.sv``, ``top/cb_sched_rob.sv``, ``top/cb_sched_claim.sv``, ``top/cb_sched_live.sv``
      - staging registers and doorbell check, job queue, fill binding, pair enumeration, dispatch, deadlines and abort, reorder buffer, kill mask, fill claims, tag liveness, slot release
-     - ``cb_ram_sp`` of 1,024 x 32 (candidates of four jobs), four queued jobs, ``ROB_ENTRIES`` reorder entries and nine live tags in registers
+     - ``cb_ram_sp`` of 2,048 x 32 (candidate words of four jobs in the lower half, codeword words in the upper half), ``cb_ram_1r1w`` for the UCI payloads of the reorder entries, four queued jobs, ``ROB_ENTRIES`` reorder entries and nine live tags in registers
      - 1
    * - ``cb_tbl``
      - ``top/cb_tbl.sv``
@@ -42,7 +42,7 @@ Unit tree
    * - ``cb_out``
      - ``top/cb_out.sv``
      - ring indices, record bursts on the AXI4 write channels, job-done and threshold events
-     - eight 256-bit records in registers
+     - eight 256-bit records and two 1,024-bit UCI segment payloads in registers
      - 1
    * - ``cb_core_slice``
      - ``core/cb_core_slice.sv``
@@ -57,7 +57,7 @@ Unit tree
    * - ``cb_rrec``
      - ``front/cb_rrec.sv``, ``front/cb_rrec_walk.sv``
      - gather requests, rate recovery, UCI channel deinterleaver, d-domain readout
-     - 512 recovered 16-bit sums and a buffer of 64 LLRs in registers
+     - 1,024 recovered 16-bit sums and a buffer of 64 LLRs in registers
      - one per core
    * - ``cb_quant``
      - ``front/cb_quant.sv``
