@@ -768,7 +768,7 @@ The cover points of the test plan are the cover properties of the RTL in the tab
      - an expired entry not killed because it owes its second beat
      - ``top-cov-uci``, ``top-cov-ucilarge``
 
-In the run above (seed 1, without share 8 of ``top-cov-large``), all 51 points were hit. ``KillBetweenBeats`` and ``KillAfterSecondBeat`` are reached by ``core-cov-n1024`` alone, because the reorder buffer never kills an entry that owes its second beat or is done (``KillHeldForSecondBeat`` is that case on its side). A kill in those cycles can only come from the core testbench, which sends one as the interface specification allows. ``Full`` of the live-tag list is reached by ``live_tags`` in sets A and large.
+In the runs on commits fb0c786 and 461ab77 (seed 1, every share), all 51 points were hit. ``KillBetweenBeats`` and ``KillAfterSecondBeat`` are reached by ``core-cov-n1024`` alone, because the reorder buffer never kills an entry that owes its second beat or is done (``KillHeldForSecondBeat`` is that case on its side). A kill in those cycles can only come from the core testbench, which sends one as the interface specification allows. ``Full`` of the live-tag list is reached by ``live_tags`` in sets A and large.
 
 Random initial state
 --------------------
