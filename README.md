@@ -2,7 +2,7 @@
 
 Castlebar-SCL is a 5G NR downlink polar blind decoder in SystemVerilog. It decodes PDCCH candidates, PBCH and polar-coded UCI with CRC-aided successive-cancellation list decoding at list sizes 2, 4 and 8 on 4-bit (or 3-bit) LUT-quantized LLRs, for mother codes of up to 512 bits in the downlink and 1,024 bits for UCI. A host posts jobs over AXI4-Lite, streams the LLRs of a monitoring occasion or of UCI codewords over AXI4-Stream, and receives one 32-byte record per candidate-size pair, or a header slot and up to seven payload slots per UCI codeword, in a ring in host memory.
 
-This is version 1.2. Version 1.1 added UCI decoding to release 1.0, and version 1.2 decodes UCI segments whose mother code has N = 1,024, so every UCI payload size from 12 to 1,706 bits decodes. The identification register reads 0xCB5C0102 (block 0xCB5C, version 1.2), as `sw/cb_regs.h` and `doc/interface.rst` give it. The DCI and PBCH results and cycle counts of release 1.0 are unchanged. `STATUS.IDLE` reads 1 whenever no AXI transaction is outstanding and no fill is open, whatever records wait, so a host that has set `CTRL.STOP` can reset the block once `IDLE` reads 1, and the reset drops the records that wait. Every unit layout times the release of the synchronized reset with recovery and removal checks, and only `cb_top`, where `rst_ni` feeds the reset synchronizer alone, keeps a false path on it. Both builds are synthesized with more than 100 ps in the plain report, both netlists pass the top-level tests of `make netlist-sim`, and `make mutants-prove` passed as a whole on commit cea3b69, with the proofs of the record writer's rows repeated on its present RTL, while mutant m86 still has no proof (see the known issues). The table store now counts a decode's release of its table banks one cycle after the result hand-over, for timing, which no DCI or PBCH result or cycle count shows.
+This is version 1.2. Version 1.1 added UCI decoding to release 1.0, and version 1.2 decodes UCI segments whose mother code has N = 1,024, so every UCI payload size from 12 to 1,706 bits decodes. The identification register reads 0xCB5C0102 (block 0xCB5C, version 1.2), as `sw/cb_regs.h` and `doc/interface.rst` give it. The DCI and PBCH results and cycle counts of release 1.0 are unchanged. `STATUS.IDLE` reads 1 whenever no AXI transaction is outstanding and no fill is open, whatever records wait, so a host that has set `CTRL.STOP` can reset the block once `IDLE` reads 1, and the reset drops the records that wait. Both builds are synthesized with more than 100 ps in the plain report, both netlists pass the top-level tests of `make netlist-sim`, and `make mutants-prove` passed as a whole on commit cea3b69, with the proofs of the record writer's rows repeated on its present RTL, while mutant m86 still has no proof (see the known issues). The table store now counts a decode's release of its table banks one cycle after the result hand-over, for timing, which no DCI or PBCH result or cycle count shows.
 
 There are two builds of `cb_top`: the large build with four decoder cores, 144-unit LLR slots and 16 reorder entries, and the small build with one core, 64-unit slots and 4 reorder entries.
 
