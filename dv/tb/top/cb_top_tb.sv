@@ -1416,6 +1416,7 @@ module cb_top_tb #(
   `include "cb_top_tb_long.svh"
   `include "cb_top_tb_rules.svh"
   `include "cb_top_tb_idle.svh"
+  `include "cb_top_tb_quiesce.svh"
   `include "cb_top_tb_spec.svh"
 
   // Test runner
@@ -1476,6 +1477,7 @@ module cb_top_tb #(
       if (!found) run_long_test(test_name, found);
       if (!found) run_rules_test(test_name, found);
       if (!found) run_idle_test(test_name, found);
+      if (!found) run_quiesce_test(test_name, found);
       if (!found) run_spec_test(test_name, found);
       if (!found) begin
         if (stop_test_known(test_name)) run_stop_test(test_name);

@@ -46,6 +46,9 @@ module cb_top_tb_mem (
   int unsigned r_error = 0;
   bit b_hold = 0;
 
+  // Offer no read beat once read_beats reaches r_hold_at, -1 for no hold
+  int r_hold_at = -1;
+
   // Ring window and image windows that the block may touch
   logic [39:0] ring_base = '0;
   int unsigned ring_records = 8;
@@ -58,6 +61,7 @@ module cb_top_tb_mem (
   int unsigned read_bursts = 0;
   int unsigned b_errors_sent = 0;
   int unsigned r_errors_sent = 0;
+  int read_beats = 0;
   longint unsigned last_b_cycle = 0;
   longint unsigned cycle = 0;
   longint unsigned write_slot = 0;
@@ -240,6 +244,7 @@ module cb_top_tb_mem (
       beat_taken = rvalid && rready;
       if (beat_taken) begin
         rvalid <= 1'b0;
+        read_beats++;
         if (rlast) begin
           void'(ar_queue.pop_front());
           read_outstanding--;
@@ -264,7 +269,8 @@ module cb_top_tb_mem (
       arready <= !chance(ar_stall);
 
       // Data beats after a first delay, with random gaps
-      if ((!rvalid || beat_taken) && ar_queue.size() != 0) begin
+      if ((!rvalid || beat_taken) && ar_queue.size() != 0
+          && !(r_hold_at >= 0 && read_beats >= r_hold_at)) begin
         if (r_beat == 0 && r_wait == 0) r_wait = (r_delay_max == 0) ? 1 : 1 + $urandom % r_delay_max;
         if (r_wait > 1) begin
           r_wait--;
