@@ -318,7 +318,7 @@ Top-level testbench
    * - ``idle_stop``, ``idle_ring``
      - ``STATUS.IDLE`` under ``CTRL.STOP`` with records waiting in the block: six pairs decoded after ``STOP`` is written in the cycle after their fill's tlast, and a full ring of 8 slots with 12 records behind it. ``IDLE`` must read 1 within the bound below, and then the job must complete once ``STOP`` is cleared, or the block alone is reset and must write nothing of the lost job and decode the next one
    * - ``idle_flight``
-     - ``STATUS.IDLE`` under ``CTRL.STOP`` written while a table read burst, a fill with gaps or a record burst with a held write response is in flight. ``IDLE`` must read 0 until the transfer completes and 1 within the bound below after it, nothing may start under ``STOP``, the interrupted load must finish once ``STOP`` is cleared, and the fills and records must match the model. It is not in a CI set
+     - ``STATUS.IDLE`` under ``CTRL.STOP`` written while a table read burst, a fill with gaps or a record burst with a held write response is in flight. ``IDLE`` must read 0 until the transfer completes and 1 within the bound below after it, nothing may start under ``STOP``, the interrupted load must finish once ``STOP`` is cleared, and the fills and records must match the model. It runs in the small build's set A
    * - ``spec_details``
      - details of the interface specification at the ports: every ready low up to the third rising edge after ``rst_ni`` rises and the first transfer of every port taken at the fourth, at six release timings, reads of the staging and codeword windows answered OKAY with 0, writes to staging offsets without a word ignored with OKAY, ``OVERFLOW`` and ``PARTIAL_UNIT`` set by one fill, table loads read from the address held at the ``TBL_LOAD`` write, a job of invalid pairs completed and a valid last pair waiting with its queue entry free while every core is offline, the queue entry of a decoding job freed by its last dispatch, ``STATUS`` bit 10 and the lock of the ring registers from the dispatch or report of a pair to its record's write response, clearing writes against the events of a write response, and fills dropped whole when they started by the ``OWED_CLEAR`` or eviction that removed their claim
    * - ``abort_queued``, ``abort_active``, ``abort_backpressure``, ``abort_sweep``, ``deadline_reuse``
@@ -348,7 +348,7 @@ The UCI tests apply these rules to each segment, and ``uci_deadline_rules`` appl
 
 After the records of every test, the testbench polls ``STATUS`` until no core is busy, for at most 1,000 cycles, because a core whose pair was aborted in its front end may finish the code construction that it had started, as the interface specification allows. ``abort_active`` reaches that case.
 
-Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, which is at the earliest the cycle after the write's acceptance, and gives no latest cycle for either. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. The table tests take it that a decode holds its bank at least until its doorbell plus its decoder cycle count, less 8 cycles, because the hand-over of its result is not visible at the ports. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel. The interface specification gives no delay from quiet ports to ``STATUS.IDLE`` either. ``idle_stop`` and ``idle_ring`` require it in every ``STATUS`` read whose address is accepted 8 cycles or more after the latest of the last handshake or tlast at the ports, the acceptance of the ``STOP`` write plus 8 cycles for it to be performed, and the read that showed the decodes done. ``IDLE`` does not wait for pending records (``STATUS`` bit 10), as its row in the register map states. ``idle_flight`` applies the same bound once a table read burst, a fill or a record burst that was in flight at the ``STOP`` write has completed. It takes ``STOP`` to be in force from the cycle after the ``STOP`` write's response, as ``spec_details`` does, and a table load whose later bursts have not started to stay busy under ``STOP`` and to go on with its next burst once ``STOP`` is cleared, which the interface specification does not state. ``spec_details`` takes a register write to be performed no later than the cycle in which its own response is taken. An event between the write's acceptance and that cycle can then fall on either side of the write, and the test prints its outcome without judging it. The test also takes the last pair of a job to be dispatched at least its decoder cycle count before its record's write address, and allows 24 cycles more for the ``STATUS`` read that shows the freed queue entry.
+Where the interface specification leaves a detail open, the tests take the following reading. An owed claim leaves the owed-fill list when its fill has been taken, so ``STATUS`` bit 11 must clear after the late fill's tlast. The deadline sweeps take it that the block runs the same job on the same complete fill from idle cores in the same cycles up to its expiry. A pair's outcome can then only move from skipped to aborted to complete as the deadline grows, and each sweep fails if it does not. The sweeps check the premise by comparing the record addresses of a run with the largest deadline against a run without one. The interface specification counts a deadline from the doorbell and an abort from the cycle in which its write is performed, which is at the earliest the cycle after the write's acceptance, and gives no latest cycle for either. The tests allow each a fixed delay of up to 8 cycles, so an abort accepted N cycles after the doorbell must end a job as the deadline N + K does, for one K from -8 to 8. The table tests take it that a decode holds its bank at least until its doorbell plus its decoder cycle count, less 8 cycles, because the hand-over of its result is not visible at the ports. A claim whose fill was dropped as an orphan may or may not be owed, so ``claim_order`` writes ``OWED_CLEAR`` before it uses that fill tag again. The bound above allows 8 cycles for an ``ABORT`` write to be performed after its acceptance and for a record to reach the write channel. The interface specification gives no delay from quiet ports to ``STATUS.IDLE`` either. ``idle_stop`` and ``idle_ring`` require it in every ``STATUS`` read whose address is accepted 8 cycles or more after the latest of the last handshake or tlast at the ports, the acceptance of the ``STOP`` write plus 8 cycles for it to be performed, and the read that showed the decodes done. ``IDLE`` does not wait for pending records (``STATUS`` bit 10), as its row in the register map states. ``idle_flight`` applies the same bound once a table read burst, a fill or a record burst that was in flight at the ``STOP`` write has completed. It takes ``STOP`` to be in force from the cycle after the ``STOP`` write's response, as ``spec_details`` does. ``spec_details`` takes a register write to be performed no later than the cycle in which its own response is taken. An event between the write's acceptance and that cycle can then fall on either side of the write, and the test prints its outcome without judging it. The test also takes the last pair of a job to be dispatched at least its decoder cycle count before its record's write address, and allows 24 cycles more for the ``STATUS`` read that shows the freed queue entry.
 
 The tests run in the following sets. CI runs the two small-build sets, the large-build set and the UCI set of each build under Verilator with coverage (``top-cov-a``, ``top-cov-b``, ``top-cov-large``, ``top-cov-uci`` and ``top-cov-ucilarge``, see Verilator build and coverage), and ``top-test``, ``top-large-test`` and ``top-uci`` run the same tests in the simulator.
 
@@ -361,7 +361,7 @@ The tests run in the following sets. CI runs the two small-build sets, the large
      - in ``make ci``
    * - ``top-test``, ``top-cov-a``, ``top-cov-b``
      - small
-     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, together with ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``bucket`` and ``mode_alternate`` of ``dv/tb/top/README.rst``, in two runs of 32 and 25 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
+     - every test above but ``throughput16``, ``ring_space``, ``abort_sweep``, ``deadline_reuse`` and ``deadline_drain``, together with ``stop_mix``, ``stop_commit``, ``stop_abort``, ``stop_backpressure``, ``stop_forced``, ``bucket`` and ``mode_alternate`` of ``dv/tb/top/README.rst``, in two runs of 33 and 25 tests (``TOP_TESTS_A`` and ``TOP_TESTS_B``, run by ``top-test-a`` and ``top-test-b`` in the simulator)
      - under Verilator
    * - ``top-large-test``, ``top-cov-large``
      - large

@@ -17,7 +17,7 @@ top_params = $(addprefix -G ,$(PARAMS_$(1)))
 top_sim = $(call sim_run,$(TOP_TB)/cb_top_tb.f,cb_top_tb,$(SEED),$(TOP_TB_DPI) $(call top_params,$(1)),$(call random_start,cb_top))
 
 # CI sets, the small one split in two runs that make -j2 can overlap
-TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort,regs_abort,owed,tag_reuse,refusal_order,abort_active,code_mix,deadline_edges,deadline_queue,claim_order,stop_mix,stop_forced,stop_abort,tbl_banks,live_tags,tbl_bank_exhaust,idle_stop,idle_ring,spec_details
+TOP_TESTS_A := regs,unaligned,meet,scoreboard,smoke,invalid,doorbell,errors,reset,stop,thresh,dci,stop_fill,reset_abort,regs_abort,owed,tag_reuse,refusal_order,abort_active,code_mix,deadline_edges,deadline_queue,claim_order,stop_mix,stop_forced,stop_abort,tbl_banks,live_tags,tbl_bank_exhaust,idle_stop,idle_ring,idle_flight,spec_details
 TOP_TESTS_B := pbch,extremes,tables,ring,back_to_back,race,random,throughput,dci3,abort_queued,abort_backpressure,drain,drain_abort,code_first,code_class,deadline_dispatch,deadline_stall,stop_commit,stop_backpressure,mode_alternate,rom_tables,bucket,tbl_beats,ring_page,tbl_commit_dispatch
 TOP_TESTS_LARGE := smoke,dci,back_to_back,random,invalid,reset,ring_space,abort_sweep,deadline_reuse,drain,abort_active,code_mix,code_first,code_class,deadline_edges,deadline_dispatch,deadline_queue,claim_order,deadline_stall,deadline_drain,stop_mix,stop_commit,stop_abort,stop_backpressure,stop_forced,mode_alternate,rom_tables,tbl_beats,tbl_banks,live_tags,ring_page,bucket,owed,doorbell,errors,tbl_bank_exhaust,tbl_commit_dispatch,idle_stop,idle_ring,spec_details
 TOP_TESTS_LONG := throughput16,random
