@@ -113,7 +113,7 @@ A reset empties everything: the job queue, the LLR slots, the reorder buffer, th
 
 To reset the block while its peers keep running, first set ``CTRL.STOP``. From then on no record burst, table read burst or fill starts. Ones already started complete. When ``STATUS.IDLE`` reads 1, the reset can be applied. Decoding continues while ``STOP`` is set, and its records wait to be written.
 
-A table load whose later bursts have not started pauses under ``STOP``: ``TBL_STATUS.BUSY`` stays set, ``STATUS.IDLE`` can read 1 between its bursts, and the load goes on with its next burst once ``STOP`` is cleared.
+A table load whose later bursts have not started pauses under ``STOP``. Its ``TBL_STATUS.BUSY`` stays set, ``STATUS.IDLE`` can read 1 between its bursts, and the load goes on with its next burst once ``STOP`` is cleared.
 
 LLR input
 ---------
