@@ -49,7 +49,7 @@ TESTS += top-cov-a top-cov-b top-cov-large top-cov-uci top-cov-ucilarge
 .PHONY: top-bucket-frames
 .PHONY: top-large-test top-large-throughput top-verilator coverage top-cov-a top-cov-b top-cov-large
 .PHONY: top-cov-uci top-cov-ucilarge
-.PHONY: top-abort-test top-large-abort-test top-tbl-test top-planted top-planted-run
+.PHONY: top-abort-test top-large-abort-test top-tbl-test top-planted top-planted-run top-idle-test
 .PHONY: top-uci top-uci-small top-uci-large top-uci-frames
 
 # Table images come from the table generator, written once into the build folder
@@ -201,12 +201,15 @@ top_compile_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(TOP_VERILATOR
 # left with one slot while short tests held the others.
 TOP_COVERAGE_COMPILE_JOBS ?= 4
 
+# File list of the testbench, pointed at the copy of the RTL when RTL_ROOT names one
+top_tb_list = $(if $(filter rtl,$(RTL_ROOT)),$(TOP_TB)/cb_top_tb.f,$(call rtl_list,$(TOP_TB)/cb_top_tb.f))
+
 # Verilate and compile: folder, build, extra flags, and the job count of a compile that runs
 # outside make's job slots (empty: take them from make)
 define top_verilate
 	@mkdir -p $(1)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(3) --top-module cb_top_tb $(addprefix -G,$(PARAMS_$(2))) \
-	  -F $(TOP_TB)/cb_top_tb.f $(abspath $(TOP_TB_DPI)) -CFLAGS '$(TOP_VERILATOR_CFLAGS)' \
+	  -F $(top_tb_list) $(abspath $(TOP_TB_DPI)) -CFLAGS '$(TOP_VERILATOR_CFLAGS)' \
 	  -Mdir $(1) -o Vcb_top_tb > $(1)/verilate.log
 	+$(if $(4),MAKEFLAGS= )$(MAKE) --no-print-directory -s -C $(1) -f Vcb_top_tb.mk \
 	  $(if $(4),-j $(strip $(4)),$(top_compile_jobs)) $(TOP_VERILATOR_OPT) Vcb_top_tb > $(1)/compile.log
@@ -219,6 +222,34 @@ top-verilator: top-images
 	$(call top_verilate,$(TOP_VERILATOR_DIR),$(TOP_BUILD),$(TOP_RANDOM_FLAGS))
 	$(TOP_VERILATOR_DIR)/Vcb_top_tb $(TOP_RANDOM_ARGS) +verilator+error+limit+1000 \
 	  $(TOP_TB_ARGS) +tests=$${TOP_VERILATOR_TESTS:-smoke} +random_jobs=6
+
+# Quiescing tests of the small build under Verilator, on the RTL under RTL_ROOT. The mutants
+# of the idle line of cb_top run here. The run fails on a failed or missing test and on any
+# error line, because an RTL assertion prints an error that the test does not count.
+TOP_TESTS_IDLE := idle_stop,idle_ring
+TOP_IDLE_TESTS ?= $(TOP_TESTS_IDLE)
+TOP_IDLE_DIR := $(TOP_TB_BUILD)/verilator-idle
+
+top-idle-test: top-images
+	@echo "test: $(TOP_IDLE_TESTS) (small build) under Verilator, seed $(SEED)"
+	$(call top_verilate,$(TOP_IDLE_DIR),small,$(TOP_RANDOM_FLAGS))
+	@echo "top: running $(TOP_IDLE_TESTS)"
+	@status=0; \
+	$(TOP_IDLE_DIR)/Vcb_top_tb $(TOP_RANDOM_ARGS) +verilator+error+limit+1000 $(TOP_TB_ARGS) \
+	  +tests=$(TOP_IDLE_TESTS) > $(TOP_IDLE_DIR)/run.log 2>&1 || status=$$?; \
+	grep -E '^top: [a-z0-9_]+ (PASS|FAIL)' $(TOP_IDLE_DIR)/run.log || true; \
+	missing=""; \
+	for test in $(subst $(top_comma), ,$(TOP_IDLE_TESTS)); do \
+	  grep -qx "top: $$test PASS" $(TOP_IDLE_DIR)/run.log || missing="$$missing $$test"; \
+	done; \
+	errors=$$(grep -cE '%Error|%Fatal|^(ERROR|FATAL)' $(TOP_IDLE_DIR)/run.log || true); \
+	if [ $$status != 0 ] || [ -n "$$missing" ] || [ $$errors != 0 ]; then \
+	  echo "top: idle tests FAIL, exit status $$status, $$errors error lines, not passed:$${missing:- none}"; \
+	  grep -m 20 -E '%Error|%Fatal|^(ERROR|FATAL)' $(TOP_IDLE_DIR)/run.log || true; \
+	  echo "top: log in $(TOP_IDLE_DIR)/run.log"; \
+	  exit 1; \
+	fi; \
+	echo "top: idle tests passed"
 
 # Coverage builds of both builds, made again when a source or a flag changes
 TOP_COVERAGE_DIR := $(TOP_TB_BUILD)/coverage
