@@ -5,7 +5,9 @@ MUTANT_SCRIPT := scripts/mutants.py
 # only one of its slots.
 MUTANT_JOBS ?= 3
 
-# Units whose own tests pass; cb_csr and cb_tbl are tested by the top-level test
+# Units whose own tests pass; cb_csr and cb_tbl are tested by the top-level test. cb_top is
+# left out, because each of its rows compiles the top-level testbench under Verilator, which
+# takes about eight minutes on one job.
 MUTANT_UNITS := cb_out cb_llr_in cb_sched cb_rrec cb_quant cb_plan cb_pe cb_path cb_dec cb_core \
   cb_csr cb_tbl
 

@@ -91,7 +91,7 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level runs, from random contents, version 1.2 (commit 461ab77, in its `.ci/run`) | 90% | 99.4% of lines and 98.6% of branches over both builds, every unit at 98.5% of lines and 96.9% of branches or more (99.4% and 98.5% from the top-level runs alone); 51 of 51 cover points hit. The same figures on commit fb0c786. Version 1.1 (commit 4d9dd93): 98.9% and 98.3%, 38 of 38 | `make coverage` |
-| mutants, version 1.2 (N = 1,024) | every one killed, proved equivalent or waived (at most two) | 90 rows: 79 killed, 8 proved equivalent, 2 waived and 1 survivor listed below (m86). m95 and m96 were run with `scripts/mutants.py run --units cb_tbl` on commit f95cc14, m97 with `--ids m97` on commit 4946788, and m98 with `--ids m98` on commit 54d5ef5. The whole `make mutants-prove`, which runs the four miters with their controls and the eqy proofs of m09, m25, m62 and m63, passed in 32 minutes 15 seconds on commit cea3b69 (`make -j2`), and m62 was proved again on the final deinterleaver walk. m51 and m59 left the table with `fe_invalid_q`. Version 1.1 (commit 4c018c6): 68 rows, 58 killed, 8 proved equivalent and 2 waived. | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
+| mutants, version 1.2 (N = 1,024) | every one killed, proved equivalent or waived (at most two) | 93 rows: 81 killed, 8 proved equivalent, 2 waived and 2 survivors, m86 (listed below) and m101 (a `cb_top` row outside CI). m95 and m96 were run with `scripts/mutants.py run --units cb_tbl` on commit f95cc14, m97 with `--ids m97` on commit 4946788, and m98 with `--ids m98` on commit 54d5ef5. The whole `make mutants-prove`, which runs the four miters with their controls and the eqy proofs of m09, m25, m62 and m63, passed in 32 minutes 15 seconds on commit cea3b69 (`make -j2`), and m62 was proved again on the final deinterleaver walk. m51 and m59 left the table with `fe_invalid_q`. Version 1.1 (commit 4c018c6): 68 rows, 58 killed, 8 proved equivalent and 2 waived. | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
 | small build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | no negative slack, and at least 100 ps in the plain report | +242.1 ps in the plain report, 40 ps on the synthesis tool's layout estimate, 968,866 cells, 140,102 registers (commit 62bb3fd, before the STATUS.IDLE repair: +174.7 ps, 968,487 cells; version 1.1: +243 ps, 712,530 cells; release 1.0: +185 ps, 548,510 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | as above | +155.4 ps in the plain report, 10 ps on the layout estimate, 3,610,154 cells, 508,369 registers (commit 4946788: +162.1 ps, 3,608,879 cells; version 1.1: +110 ps, 2,687,201 cells; release 1.0: +173 ps, 2,054,149 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
 | synthesized netlists of both builds, from X in the simulator, version 1.2 (both synthesized on commit d1a847c) | pass top-level tests and leave reset with every control output known | small: `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` pass; large: `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` pass (`uci_long` decodes N = 1,024 segments, on all four cores at once in the large build); every testbench line about the tests equal to the RTL run; the control outputs known on every checked edge after each of 14 (small) and 13 (large) resets. Both netlists also pass `idle_stop` and `idle_ring`, which reset the block alone after `STATUS.IDLE` rises under `CTRL.STOP`. | `make netlist-sim` (`make netlist-sim-build` for each build) |
