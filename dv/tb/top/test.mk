@@ -226,7 +226,7 @@ top-verilator: top-images
 # Quiescing tests of the small build under Verilator, on the RTL under RTL_ROOT. The mutants
 # of the idle line of cb_top run here. The run fails on a failed or missing test and on any
 # error line, because an RTL assertion prints an error that the test does not count.
-TOP_TESTS_IDLE := idle_stop,idle_ring
+TOP_TESTS_IDLE := idle_stop,idle_ring,idle_flight
 TOP_IDLE_TESTS ?= $(TOP_TESTS_IDLE)
 TOP_IDLE_DIR := $(TOP_TB_BUILD)/verilator-idle
 
