@@ -11,9 +11,10 @@ PNR_PARAMS_large_cb_tbl = NumCores=4
 # Core utilization in percent, where a unit needs other than config.mk gives
 # (PNR_UTILIZATION_<unit>)
 
-# Give the core slice more room, because the hold repair of its early inputs adds about
-# 184,000 buffers, and at 50 % detailed routing took 238 ps of setup slack from a path of
-# the pair input into the front end.
+# Give the core slice more room for its hold buffers, about 187,000. At 50 % the hold repair
+# after global routing took more setup slack from the paths of pair_i into the front end, and
+# setup missed at WC once the routed clock tree reached their registers earlier than its
+# estimate.
 PNR_UTILIZATION_cb_core_slice = 40
 
 # Repair margins in ps, where a unit needs other than config.mk gives
