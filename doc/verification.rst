@@ -90,7 +90,7 @@ With ``+kill_percent=P`` (``make core-kill``, P = 35) the testbench kills P % of
 
 ``make core-checkpoint`` runs a sequence of its own. It loads the committed ib4 sets with the generated boundaries, then the ib3 sets, with the class-2 thresholds of the odd sets replaced by 0 at all three checkpoints, and gives each family 200 noise-only candidates of code class 2 (level 1, A = 77 to 84, so N = 128 and K = 101 to 108) at Es/N0 from -4 to 12 dB, with eight RNTIs, list sizes 2, 4 and 8, and half of the pairs forced to a random set. Every result is compared with the model as above. From the model's result of each pair the testbench sorts how the decode ended: stopped by its stop bit, at a checkpoint (a best metric tested there above the threshold of its set, class and checkpoint), on failed CRC bits, or at the last leaf. The run fails unless the model ends at least one pair at a checkpoint. The thresholds are replaced because the calibration sets none at its sample size (see the guide of the model sweeps), and with the committed images alone the model ends no pair at a checkpoint and the run fails. On seed 1 with the images of commit be619b6 the model ended 81 of the 400 pairs at a checkpoint, stopped 192 by their stop bits and ended 127 on failed CRC bits, and every result matched.
 
-Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (on seed 1, 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end.
+Each sequence also has a class phase. It decodes 21 pairs of all nine code classes at Es/N0 from 2 to 5 dB on one forced set, in an order in which neighbours differ in class. The set's image stops only the even classes, at low thresholds, and has tables of its own at every depth. After the first two pairs the core skips the table copy, because both halves hold the same bank and load serial (so 19 of the 21 pairs skip it). A core that kept the thresholds of the pair before would then differ from the model. The run fails unless some pairs of the phase stop at a threshold and some reach the end.
 
 Two stop phases follow. Each loads a 4-bit image with every stop bit set (set 0), a 3-bit image with half of them set (set 1), and a 3-bit and a 4-bit image without stop bits (sets 2 and 3, and every set above). The boundaries send all-zero, noise-only and random candidates to sets 0 and 1 and clean ones to set 15. The phase repeats a decode, an unforced noisy candidate, a pair forced to set 2 and set 3 in turn, and another noisy candidate, of which a fifth are forced to set 0. Shortened codes at levels 1 and 2 are among them. The run fails unless stopped pairs, forced pairs past a stop bit, and forced 3-bit and 4-bit pairs on shortened codes at levels 1 and 2 all occur. A stopped pair must report 0 cycles, and a decode at least one.
 
