@@ -122,9 +122,9 @@ CORE_AGREE_SEED ?= 1
 CORE_AGREE_JOBS ?= $(shell nproc)
 
 # AL/A/index bits/Es-N0 in dB, each the float decoder's 1% point from the sweeps plus the
-# measured gap. With the 4-bit index the points sit at the bit-exact model's 1% block-error
-# point. With the 3-bit index they sit 0.14 to 1.26 dB above it, where the model fails 0 to
-# 10 frames in 2,000.
+# measured gap. With the 4-bit index the points sit within 0.24 dB of the bit-exact model's
+# 1% block-error point. With the 3-bit index they sit 0.14 to 1.26 dB above it, where the
+# model fails 0 to 10 frames in 2,000.
 CORE_AGREE_POINTS := \
   2/12/4/-3.00 2/140/4/4.90 4/12/4/-6.21 4/140/4/0.79 8/12/4/-9.19 8/140/4/-2.32 \
   2/12/3/-2.24 2/140/3/5.29 4/12/3/-4.95 4/140/3/1.45 8/12/3/-8.07 8/140/3/-0.97
