@@ -955,7 +955,7 @@ Mutants
 
 A row finds its line by its old text. The table's line number is taken when that line holds the text, and otherwise the nearest line with the same text, so a row whose line number has fallen behind can land on another line with the same text. When you change an RTL file, move the line numbers of its rows to the lines they were drawn on. Two rows had moved that way by version 1.1. m29 was drawn on the boundary shadow arm of the register block's write check, but its line number had come as close to the owed-clear arm, which has the same text, and it ran there. The formatter had aligned the line of m28, the clear of ``evt_loaded_o`` in every cycle out of reset, so its old text named only the reset arm, and it ran there. m29 now names its own line again, and m28 was redrawn on its aligned line with the same bit flip. A note in the waiver column that begins with ``redrawn:`` says why a row's text changed. It is not a waiver and excuses no survivor. Every row now names the line that holds its text, traced from the commit that last set the row's line through every later change of its file. The later rework of the deinterleaver walk, the quantizer's boundary products and the path CRC, and the UCI cover points, changed no row's drawn line, so no other row was redrawn and none left the table. Version 1.2 moved the lines of 31 rows. Each was traced from its version 1.1 line through the change of its file and keeps its mutation on its present line, and the controls of m41 and m68 moved with their lines. The N = 1,024 core dropped ``fe_invalid_q`` from ``cb_core``, so the lines of m51 (the plan drop on a retire) and m59 (the reset of ``fe_invalid_q``) are gone and both rows left the table. Every other row still builds.
 
-``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It runs ``MUTANT_JOBS`` (3) rows at a time. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. Every unit with rows is in CI except ``cb_top``, whose rows run only in ``make mutants-all``. Rows of ``cb_csr`` drawn from version 1.2 on are checked by the register block's own test (``test-cb-csr-small``). m91 survived ``top-test``, which never writes the smallest ring size that a live UCI job allows, and the unit test kills it in about a second.
+``make mutants`` first runs each named test on an unchanged copy of the RTL, then applies each row to a copy of its own and runs its test there, with a timeout of ten times the baseline run and at least 60 s. It runs ``MUTANT_JOBS`` (3) rows at a time, never two rows of the same test, because the runs of one test share their build folder. A row whose test fails while compiling its own model (a compiler error or crash in the log) gets the status ``build-error``, which is no kill, so the check fails on it. It fails on a row that is not killed and has no waiver, and on more than two waivers. A row marked equivalent or known issue is not counted as a waiver. Every unit with rows is in CI except ``cb_top``, whose rows run only in ``make mutants-all``. Rows of ``cb_csr`` drawn from version 1.2 on are checked by the register block's own test (``test-cb-csr-small``). m91 survived ``top-test``, which never writes the smallest ring size that a live UCI job allows, and the unit test kills it in about a second.
 
 ``mutants.py prove ID`` proves a survivor equivalent to the original. A row with a planted control in ``dv/formal/mutants/controls.tsv`` is proved in a miter of its module: m37 in ``cb_core_slice``, m41 in ``cb_sched``, m64 in ``cb_out`` and m68 in ``cb_sched_uci``. There the original and the mutated module run side by side from reset, with the blocks around the mutated register cut to free outputs shared by both copies, and their outputs and the inputs of every cut block are compared in every cycle. The proofs are unbounded. ``mutants.py prove ID --control`` runs the same miter on the control, a planted change of the same register, which it must report as a difference. The scope, clock model, cut points and engine of each miter are given in its row's note in the table. Other rows are compared whole with eqy. ``make mutants-prove`` runs, outside CI, the four miter proofs with their controls and the eqy proofs of m09, m25, m62 and m63 with one job each. A miter proof is stopped after 1,200 s (m41 after 2,700 s) and an eqy proof after 2,400 s, and a proof that is stopped fails the target.
 
@@ -969,7 +969,7 @@ The table has 93 rows. On the version 1.2 RTL, ``make mutants`` gave rows m01 to
    * - outcome
      - rows
    * - killed
-     - 81
+     - 82
    * - proved equivalent by eqy
      - m09 (node size at level 5), m25 (ring space at ``used`` equal to ``ring_size``), m62 (push count cast one bit wider in the UCI walk's buffer fill), m63 (next slot count cast one bit wider in the ring-stall limit)
    * - proved equivalent in a miter
@@ -978,14 +978,12 @@ The table has 93 rows. On the version 1.2 RTL, ``make mutants`` gave rows m01 to
      - m30 (the reset value of ``force_set_q`` is overwritten at every start before it is read), m45 (``front_lock_q`` is read only with ``front_valid_q``, which resets to 0)
    * - survivor, listed as a known issue
      - m86 (the room of the column after a double step in the deinterleaver walk, one short)
-   * - survivor outside CI, marked as a known issue in the table
-     - m101 (the table loader's busy flag in place of the table read in ``STATUS.IDLE``)
 
 All three new rows were killed by their unit tests. m92 subtracts the high part of a boundary product in the quantizer, and ``test-cb-front`` failed its quantized index and table copy checks (18 s). m93 takes the CRC feedback from one register below the top, and ``test-cb-dec`` lost its noiseless CRC11 codewords (14 s). m94 lets a CRC lane update without its valid, and ``test-cb-dec`` lost its parity-check codewords (14 s).
 
-Rows m99 to m101 run ``top-idle-test``, which builds the small testbench under Verilator from the mutated copy of the RTL and runs ``idle_stop`` and ``idle_ring``. No top-level test has a table load in progress under ``CTRL.STOP``, so no other test is needed. The three rows ran on commit d983a51 with ``mutants.py run --ids "m99 m100 m101" --jobs 1`` and one compile job (``TOP_VERILATOR_JOBS=1``). m99 was killed in 478 s. Its IDLE stayed 0 under STOP while records waited, so both tests found IDLE at 0 past the bound, and the assertion ``IdleHeldWhenStopped`` failed. m100 was killed in 481 s by the assertion ``IdleNoRead`` of ``cb_top`` during the table loads at the start of ``idle_stop``, before STOP was set. m101 survived (478 s). ``load_busy`` stays high from a ``TBL_LOAD`` write until the image check ends, also while STOP holds back the read address of the load's next burst and no read is outstanding, so the mutant's IDLE reads 0 there where the original reads 1. Neither test has a load waiting under STOP. A test that writes ``TBL_LOAD`` under STOP and then waits for IDLE would kill it. Its note in the table begins with ``known issue:``, so it is not counted as a waiver.
+Rows m99 to m101 run ``top-idle-test``, which builds the small testbench under Verilator from the mutated copy of the RTL and runs ``idle_stop``, ``idle_ring`` and ``idle_flight``. The three rows ran with ``mutants.py run --ids "m99 m100 m101" --jobs 2`` and one compile job each (``TOP_VERILATOR_JOBS=1``), and all three were killed. m101 was killed in 498 s by ``idle_flight``, whose table load waits under ``STOP`` with no read outstanding. There the mutant's ``IDLE`` read 0 past the bound and fell back to 0 under ``STOP``, because ``load_busy`` stays high from a ``TBL_LOAD`` write until the image check ends. In that run m99 and m100 ran at the same time in the shared build folder and their compiles failed, which the script then counted as kills. They were run again one at a time with the build-error rule above, and ... 
 
-Compiling the testbench takes most of each run of ``top-idle-test``. The baseline took 544 s and each row about 480 s, of which the two tests took about 14 s, and the run of the three rows took 33 minutes 8 seconds in all. That is too long for CI, so ``cb_top`` is not in ``MUTANT_UNITS`` and rows m99 to m101 run only in ``make mutants-all``. ``cb_top`` in ``MUTANT_UNITS`` would bring in these three rows and no other.
+The baseline of ``top-idle-test`` took 568 s, almost all of it the compile, and a row about 500 s. That is too long for CI, so ``cb_top`` is not in ``MUTANT_UNITS`` and rows m99 to m101 run only in ``make mutants-all``. ``cb_top`` in ``MUTANT_UNITS`` would bring in these three rows and no other.
 
 m86 survives because it is equivalent on every legal segment, as far as analysis and a model of the walk show, but it has no proof. In a double step the walk passes over a whole column that ends inside the group. After each double step every later room of the mutant is one shorter, so the mutant can only reject the last LLRs of the segment, from index E_r - 1 down. A double step needs a next column of at most seven LLRs, because the present column still holds a lane of the group. For E_r of 67 or more the triangle's side T is at least 12 and its last filled row is row 7 or later, so every column up to the one that holds LLR E_r - 1 holds at least eight LLRs and the first double step comes after that column. ``dv/mutants/walk_rooms.py`` (``make mutants-walk-rooms``, about a minute) covers what this argument leaves open, the later double steps and E_r from 32 to 66. It models the walk's registers and checks as the RTL sets them and compares every group of the original and the mutant for each E_r from 32 to 8,192. Every group is the same, and the original walk takes each LLR exactly once. The model was checked by hand against a Verilator build of the walk alone, original and mutant, which took every E_r from 32 to 1,023 at N = 1,024 with shortening and its LLRs as fast as the buffer allowed. Every group of both matched the model's. Below 32, which the walk's input check ``SegmentLengthInRange`` rejects, the groups of E_r = 22 differ. A sweep of every E_r from 32 to 300 through ``test-cb-front`` also left the mutant alive, so no legal test can kill it.
 
@@ -1166,7 +1164,7 @@ On a clean clone of commit 1372754 with an empty home folder and nothing else ru
      - the core and top-level testbenches built with Verilator, without coverage
      - no
    * - ``top-idle-test``
-     - ``idle_stop`` and ``idle_ring`` on the small build under Verilator, built from the RTL under ``RTL_ROOT``, the test of mutants m99 to m101
+     - ``idle_stop``, ``idle_ring`` and ``idle_flight`` on the small build under Verilator, built from the RTL under ``RTL_ROOT``, the test of mutants m99 to m101
      - no
    * - ``sweep-accuracy``, ``sweep-noise``, ``sweep-falsealarm``, ``sweep-calibrate``
      - the model sweeps

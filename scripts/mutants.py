@@ -624,6 +624,11 @@ def command_draw(args):
     return 0
 
 
+# A failed compile of the test's own model is no kill
+BUILD_ERROR_RE = re.compile(r"internal compiler error|: fatal error: |\.(?:c|cc|cpp|h):\d+:\d+: error: "
+                            r"|verilated\.mk:\d+: .*\] Error \d+|collect2: error", re.MULTILINE)
+
+
 def run_make(target, rtl_root, log_path, timeout):
     command = ["make", "--no-print-directory", f"RTL_ROOT={rtl_root}",
                f"BUILD_DIR={WORK.relative_to(REPO) / 'work'}", target]
@@ -658,6 +663,8 @@ def run_row(row, timeout):
     code, seconds = run_make(row["test"], folder / "rtl", folder / "test.log", timeout)
     if code is None:
         return "timeout", seconds, line
+    if code != 0 and BUILD_ERROR_RE.search((folder / "test.log").read_text(errors="replace")):
+        return "build-error", seconds, line
     return ("survived" if code == 0 else "killed"), seconds, line
 
 
@@ -697,13 +704,14 @@ def command_run(args):
         timeout = max(args.min_timeout, args.timeout_factor * seconds)
         return run_row(row, timeout)
 
-    # Pick the ready row of the longest test, one whose test is not running if there is one,
-    # because two runs of one test rewrite the same files in the shared build folder
+    # Pick the ready row of the longest test whose test is not running. Two runs of one test
+    # would rewrite the same files in the shared build folder, so a row waits for its test.
     def next_row(running_tests):
-        ready = [row for row in waiting if row["test"] in baseline]
+        ready = [row for row in waiting
+                 if row["test"] in baseline and row["test"] not in running_tests]
         if not ready:
             return None
-        ready.sort(key=lambda row: (row["test"] in running_tests, -baseline[row["test"]][1]))
+        ready.sort(key=lambda row: -baseline[row["test"]][1])
         waiting.remove(ready[0])
         return ready[0]
 
