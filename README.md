@@ -91,7 +91,7 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
 | RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level runs, from random contents, version 1.2 (commit 461ab77, in its `.ci/run`) | 90% | 99.4% of lines and 98.6% of branches over both builds, every unit at 98.5% of lines and 96.9% of branches or more (99.4% and 98.5% from the top-level runs alone); 51 of 51 cover points hit. The same figures on commit fb0c786. Version 1.1 (commit 4d9dd93): 98.9% and 98.3%, 38 of 38 | `make coverage` |
-| mutants, version 1.2 (N = 1,024) | every one killed, proved equivalent or waived (at most two) | 93 rows: 81 killed, 8 proved equivalent, 2 waived and 2 survivors, m86 (listed below) and m101 (a `cb_top` row outside CI). m95 and m96 were run with `scripts/mutants.py run --units cb_tbl` on commit f95cc14, m97 with `--ids m97` on commit 4946788, and m98 with `--ids m98` on commit 54d5ef5. The whole `make mutants-prove`, which runs the four miters with their controls and the eqy proofs of m09, m25, m62 and m63, passed in 32 minutes 15 seconds on commit cea3b69 (`make -j2`), and m62 was proved again on the final deinterleaver walk. m51 and m59 left the table with `fe_invalid_q`. Version 1.1 (commit 4c018c6): 68 rows, 58 killed, 8 proved equivalent and 2 waived. | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
+| mutants, version 1.2 (N = 1,024) | every one killed, proved equivalent or waived (at most two) | 93 rows: 82 killed, 8 proved equivalent, 2 waived and 1 survivor listed below (m86). The three `cb_top` rows (m99 to m101) run outside CI. m95 and m96 were run with `scripts/mutants.py run --units cb_tbl` on commit f95cc14, m97 with `--ids m97` on commit 4946788, and m98 with `--ids m98` on commit 54d5ef5. The whole `make mutants-prove`, which runs the four miters with their controls and the eqy proofs of m09, m25, m62 and m63, passed in 32 minutes 15 seconds on commit cea3b69 (`make -j2`), and m62 was proved again on the final deinterleaver walk. m51 and m59 left the table with `fe_invalid_q`. Version 1.1 (commit 4c018c6): 68 rows, 58 killed, 8 proved equivalent and 2 waived. | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
 | small build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | no negative slack, and at least 100 ps in the plain report | +242.1 ps in the plain report, 40 ps on the synthesis tool's layout estimate, 968,866 cells, 140,102 registers (commit 62bb3fd: +174.7 ps, 968,487 cells; version 1.1: +243 ps, 712,530 cells; release 1.0: +185 ps, 548,510 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | as above | +155.4 ps in the plain report, 10 ps on the layout estimate, 3,610,154 cells, 508,369 registers (commit 4946788: +162.1 ps, 3,608,879 cells; version 1.1: +110 ps, 2,687,201 cells; release 1.0: +173 ps, 2,054,149 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
 | synthesized netlists of both builds, from X in the simulator, version 1.2 (both synthesized on commit d1a847c) | pass top-level tests and leave reset with every control output known | small: `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` pass; large: `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` pass (`uci_long` decodes N = 1,024 segments, on all four cores at once in the large build); every testbench line about the tests equal to the RTL run; the control outputs known on every checked edge after each of 14 (small) and 13 (large) resets. Both netlists also pass `idle_stop` and `idle_ring`, which reset the block alone after `STATUS.IDLE` rises under `CTRL.STOP`. | `make netlist-sim` (`make netlist-sim-build` for each build), and `make netlist-sim-build NETLIST_SIM_TESTS=idle_stop,idle_ring` with `NETLIST_SIM_BUILD=large` for the large build |
@@ -118,7 +118,7 @@ The requirements give no figure for UCI, so these are reported, not targets, apa
 
 ## Implementation
 
-The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells, so layout goes unit by unit, and the decoder core is laid out whole inside its clock-gated slice (`cb_core_slice`, 883,732 cells after synthesis). Inside the block every unit gets the synchronized reset on the asynchronous clear of its control registers, so each unit layout times the release of `rst_ni` with recovery and removal checks, and only `cb_top` keeps a false path on it. The table below gives the layouts at the slow (WC) and fast (BC) corners on commit 36ed4e7, whose RTL is that of the version 1.2 closure, with `cb_out` on d1a847c, which holds the record writer's burst window output, and `cb_llr_in` on 4088893, which differs from 36ed4e7 only in its hold repair margin. The repair steps of the flow keep a margin of 20 ps for setup and 8 ps for hold (16 ps for hold in `cb_tbl`, `cb_llr_in` and `cb_core_slice`), at 50 % utilization. In every row every net is routed with no router DRC violation. Every unit but `cb_core_slice` has no negative setup, hold, recovery or removal slack at either corner, and the equivalence checker proved its routed netlist equal to its RTL. `syn/README.rst` has the cell counts, run times, worst paths, reset paths and hold repair, and the clock-gate report.
+The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one config and SDC in `syn/`. Both builds are synthesized whole (figures above). The block is far past 40,000 cells, so layout goes unit by unit, and the decoder core is laid out whole inside its clock-gated slice (`cb_core_slice`, 883,732 cells after synthesis). Inside the block every unit gets the synchronized reset on the asynchronous clear of its control registers, so each unit layout times the release of `rst_ni` with recovery and removal checks, and only `cb_top` keeps a false path on it. The table below gives the layouts at the slow (WC) and fast (BC) corners on commit 36ed4e7, whose RTL is that of the version 1.2 closure, with `cb_out` on d1a847c, which holds the record writer's burst window output, `cb_llr_in` on 4088893, which differs from 36ed4e7 only in its hold repair margin, and `cb_core_slice` on 670d996, whose RTL of the slice is that of 36ed4e7. The repair steps of the flow keep a margin of 20 ps for setup and 8 ps for hold (16 ps for hold in `cb_tbl`, `cb_llr_in` and `cb_core_slice`), at 50 % utilization (40 % for `cb_core_slice`). In every row every net is routed with no router DRC violation, no setup, hold, recovery or removal slack is negative at either corner, and the equivalence checker proved the routed netlist equal to its RTL. `syn/README.rst` has the cell counts, run times, worst paths, reset paths and hold repair, and the clock-gate report.
 
 | unit | size | setup slack WC | hold slack BC | recovery slack WC | removal slack BC | make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -131,9 +131,9 @@ The block is implemented on ASAP7 with one 384 MHz clock (2,604 ps) from one con
 | `cb_plan` (95,578 cells) | full | 664.7 ps | 7.8 ps | 1,257.9 ps | 109.8 ps | `make pnr PNR_UNITS=cb_plan` |
 | `cb_pe` (320,553 cells) | full | 214.2 ps | 5.2 ps | 1,227.7 ps | 122.4 ps | `make pnr PNR_UNITS=cb_pe` |
 | `cb_path` (266,745 cells), proved equal to its RTL as a whole | full | 282.0 ps | 7.4 ps | 602.1 ps | 61.5 ps | `make pnr PNR_UNITS=cb_path` |
-| `cb_core_slice` (one core with its clock gate, 883,732 cells, 1,196,227 after routing) | full | -93.9 ps (fails) | -0.6 ps (fails) | 397.6 ps | 124.3 ps | `make pnr PNR_UNITS=cb_core_slice PNR_CORES=3 EQ_WALL_S=6000` on commit 36ed4e7, at 50 % utilization |
+| `cb_core_slice` (one core with its clock gate, 883,732 cells, 1,193,113 after routing) | full | 36.7 ps | 10.6 ps | 309.6 ps | 112.6 ps | `make pnr PNR_UNITS=cb_core_slice PNR_CORES=4 EQ_WALL_S=6000` on commit 670d996 |
 
-`cb_core_slice` fails its layout check. Setup misses at WC by 93.9 ps on a path from the input `pair_i`, which the unit run charges the full input budget of the SDC, through 28 hold buffers (1,105 ps) to the code size of a UCI segment, and hold misses at BC by 0.6 ps between the rate recovery and the quantizer. Its reset release meets both checks, and its gated clock is timed through the clock tree and the clock-gate cell (enable slack +1,633 ps setup, +358 ps hold, 123,284 of the 123,287 registers behind the gate). A second layout at 40 % utilization (`PNR_UTILIZATION_cb_core_slice`, commit d086b77) stopped in detailed routing when the machine's disk was full, and gave no figures. The worst setup path of most units starts at an input, which a unit run charges the full input budget of the SDC. The smallest hold margin is that of `cb_llr_in`, 2.8 ps on a RAM write-data input, where an independent timing of the same routed layout with OpenSTA (`make pnr-reset-sta PNR_UNIT=cb_llr_in`) gives 2.98 ps. `cb_top` has no layout.
+The worst setup path of `cb_core_slice` runs from the input `pair_i` through 31 hold buffers to the code size of a UCI segment, and its margin is thin (see the known issues). Its gated clock is timed through the clock tree and the clock-gate cell (enable slack +1,272 ps setup, +524 ps hold, 123,284 of the 123,287 registers behind the gate). The worst setup path of most units starts at an input, which a unit run charges the full input budget of the SDC. The smallest hold margin is that of `cb_llr_in`, 2.8 ps on a RAM write-data input, where an independent timing of the same routed layout with OpenSTA (`make pnr-reset-sta PNR_UNIT=cb_llr_in`) gives 2.98 ps. `cb_top` has no layout.
 
 ## Building and testing
 
@@ -161,7 +161,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The false-alarm target is not shown for the 3-bit sets: the ratio is 1.00, but with 5 alarms over 1,200,000 candidates its 95% range reaches 4.35. The harness flags ib3 at AL 4, A = 12 (3 alarms against 1). | statistics |
 | Below a code's 1% point, at LLRs 1 dB smaller, the stop bits end many frames that would decode (at AL 8, A = 140, -3.5 dB, ib4 fails 97.6% of frames with termination on and 20.0% with it off). The calibration holds the allowance only at and above the 1% point, as specified, so a demapper with a larger scale error loses DCIs there. | calibration range |
 | The calibration used 300 frames a point, not 800, and its byte-for-byte repeat was run on the earlier threshold rule only (the boundaries and stop bits it gave are unchanged since). | calibration run time |
-| `cb_core_slice` has no layout that passes with the reset release timed. At 50 % utilization (commit 36ed4e7) it misses setup at WC by 93.9 ps, on a path from the input `pair_i` through 28 hold buffers placed for the 30 ps minimum input delay, after detailed routing took 238 ps of the slack that the repair after global routing left, and hold at BC by 0.6 ps. Its recovery and removal checks pass (397.6 ps and 124.3 ps). The second layout, at 40 % utilization (commit d086b77), left 205.6 ps at the same register after global routing but stopped in detailed routing when the machine's disk was full. The slice's equivalence check with the reset timed was not completed. Its last passing layout is the one of the version 1.2 closure, with the reset untimed. | layout run time and disk space |
+| `cb_core_slice` meets setup at WC by only 36.7 ps, on the path from the input `pair_i` through 31 hold buffers to `u_core.fe_uci_n_log2_q[0]`, at 40 % utilization, in one run with the flow's default placement seed. A unit run launches its inputs on the ideal clock, so every input path gets hold buffers for the slice's whole clock insertion delay (about 350 ps at BC), and its setup slack moves with the routed clock tree. The estimate after global routing gave the path 150.3 ps, and the routed tree reached its register 117 ps earlier than estimated. At 50 % utilization (commit 36ed4e7) the same path missed by 93.9 ps, and hold missed by 0.6 ps. About 187,000 hold buffers are placed, some 86 % of them one or two in front of register inputs, because the 50 ps clock uncertainty applies to hold as well. Input delays on a virtual clock with the insertion delay of the top level would remove the cause, but they change the constraints of every unit and rest on a clock tree of `cb_top`, which has no layout. | input delays on the ideal clock, no layout of `cb_top` |
 | `cb_top` has no layout, and no DRC or LVS has been run with the PDK's rule decks. | layout run time, no ASAP7 sign-off deck in the flow |
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters. The timing changes to `cb_pe`, the path sequencer, `cb_plan_tree` and `cb_path_post` were checked by the tests and assertions only, not by `eq-rtl`. | proof run time, new ports |
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
