@@ -165,7 +165,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | `cb_top` has no layout, and no DRC or LVS has been run with the PDK's rule decks. | layout run time, no ASAP7 sign-off deck in the flow |
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters. The timing changes to `cb_pe`, the path sequencer, `cb_plan_tree` and `cb_path_post` were checked by the tests and assertions only, not by `eq-rtl`. | proof run time, new ports |
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
-| The 3-bit points of `make core-agree` sit 0.14 to 1.26 dB above the bit-exact model's 1% block-error point, where the model fails 0 to 10 of 2,000 frames, so the 3-bit half of the agreement run compares few failing decodes. The 4-bit points sit within 0.24 dB of that point and fail 13 to 25 frames. | the points were set from the float decoder's 1% point and the 4-bit gap |
+| The 3-bit points of `make core-agree` sit 0.14 to 1.26 dB above the bit-exact model's 1% block-error point, where the model fails 0 to 10 of 2,000 frames, so the 3-bit half of the agreement run compares few failing decodes. The 4-bit points sit within 0.24 dB of that point and fail 13 to 25 frames. | the points are not the present model's 3-bit 1% points |
 | The netlists start from X only, not from random contents, and have run `smoke`, `dci`, `reset`, `regs`, `uci_alone`, `uci_reset` and `uci_long` (small) and `smoke`, `reset`, `regs`, `uci_segments`, `uci_reset` and `uci_long` (large), and `idle_stop` and `idle_ring` on both. Only the control outputs are checked for known values after reset, not the address and data outputs. No routed netlist and no run with timing from SDF has been simulated. | netlist simulation run time |
 | The CI time pinned to two cores was not measured on the release commit or on versions 1.1 and 1.2. `make ci` takes 120 minutes of processor time, so on two cores it cannot come under an hour. | processor time of the CI sets, and the time taken by the release runs |
 | `cb_llr_in` meets hold at BC by only 2.8 ps, the smallest margin of the unit layouts, on a path from a register to the write data of a RAM macro, whose hold time is 50 ps. Its hold repair aims at 16 ps, and routing took 13 ps of that. OpenSTA on the same routed netlist and parasitics gives 2.98 ps (`make pnr-reset-sta PNR_UNIT=cb_llr_in`), and the layout with the default 8 ps margin had 1.6 ps from the router. `cb_tbl` missed hold at BC by 1.19 ps with the default 8 ps repair margin on the RTL of version 1.1, on a path from `rd_bank_i` to a RAM enable, and passed only with a margin of 16 ps. Each layout figure comes from one run with the flow's default placement seed. | hold repair margin |
