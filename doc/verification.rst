@@ -981,9 +981,9 @@ The table has 93 rows. On the version 1.2 RTL, ``make mutants`` gave rows m01 to
 
 All three new rows were killed by their unit tests. m92 subtracts the high part of a boundary product in the quantizer, and ``test-cb-front`` failed its quantized index and table copy checks (18 s). m93 takes the CRC feedback from one register below the top, and ``test-cb-dec`` lost its noiseless CRC11 codewords (14 s). m94 lets a CRC lane update without its valid, and ``test-cb-dec`` lost its parity-check codewords (14 s).
 
-Rows m99 to m101 run ``top-idle-test``, which builds the small testbench under Verilator from the mutated copy of the RTL and runs ``idle_stop``, ``idle_ring`` and ``idle_flight``. The three rows ran with ``mutants.py run --ids "m99 m100 m101" --jobs 2`` and one compile job each (``TOP_VERILATOR_JOBS=1``), and all three were killed. m101 was killed in 498 s by ``idle_flight``, whose table load waits under ``STOP`` with no read outstanding. There the mutant's ``IDLE`` read 0 past the bound and fell back to 0 under ``STOP``, because ``load_busy`` stays high from a ``TBL_LOAD`` write until the image check ends. In that run m99 and m100 ran at the same time in the shared build folder and their compiles failed, which the script then counted as kills. They were run again one at a time with the build-error rule above, and ... 
+Rows m99 to m101 run ``top-idle-test``, which builds the small testbench under Verilator from the mutated copy of the RTL and runs ``idle_stop``, ``idle_ring`` and ``idle_flight``. The three rows ran with ``mutants.py run --ids "m99 m100 m101" --jobs 2`` and one compile job each (``TOP_VERILATOR_JOBS=1``), and all three were killed. m101 was killed in 498 s by ``idle_flight``, whose table load waits under ``STOP`` with no read outstanding. There the mutant's ``IDLE`` read 0 past the bound and fell back to 0 under ``STOP``, because ``load_busy`` stays high from a ``TBL_LOAD`` write until the image check ends. In that run m99 and m100 ran at the same time in the shared build folder and their compiles failed, which the script then counted as kills. They were run again on commit 8c2baf2, one at a time as the script now runs them and with the build-error rule above, with two compile jobs (``TOP_VERILATOR_JOBS=2``). m99 was killed in 309 s. Its ``IDLE`` stayed 0 under ``STOP`` while records waited, and all three tests failed. m100 was killed in 244 s by the assertion ``IdleNoRead`` of ``cb_top``, which failed from the table loads at the start of the first test, before ``STOP`` was set.
 
-The baseline of ``top-idle-test`` took 568 s, almost all of it the compile, and a row about 500 s. That is too long for CI, so ``cb_top`` is not in ``MUTANT_UNITS`` and rows m99 to m101 run only in ``make mutants-all``. ``cb_top`` in ``MUTANT_UNITS`` would bring in these three rows and no other.
+The baseline of ``top-idle-test`` took 568 s with one compile job and 237 s with two, almost all of it the compile, and a row 244 to 498 s. That is too long for CI, so ``cb_top`` is not in ``MUTANT_UNITS`` and rows m99 to m101 run only in ``make mutants-all``. ``cb_top`` in ``MUTANT_UNITS`` would bring in these three rows and no other.
 
 m86 survives because it is equivalent on every legal segment, as far as analysis and a model of the walk show, but it has no proof. In a double step the walk passes over a whole column that ends inside the group. After each double step every later room of the mutant is one shorter, so the mutant can only reject the last LLRs of the segment, from index E_r - 1 down. A double step needs a next column of at most seven LLRs, because the present column still holds a lane of the group. For E_r of 67 or more the triangle's side T is at least 12 and its last filled row is row 7 or later, so every column up to the one that holds LLR E_r - 1 holds at least eight LLRs and the first double step comes after that column. ``dv/mutants/walk_rooms.py`` (``make mutants-walk-rooms``, about a minute) covers what this argument leaves open, the later double steps and E_r from 32 to 66. It models the walk's registers and checks as the RTL sets them and compares every group of the original and the mutant for each E_r from 32 to 8,192. Every group is the same, and the original walk takes each LLR exactly once. The model was checked by hand against a Verilator build of the walk alone, original and mutant, which took every E_r from 32 to 1,023 at N = 1,024 with shortening and its LLRs as fast as the buffer allowed. Every group of both matched the model's. Below 32, which the walk's input check ``SegmentLengthInRange`` rejects, the groups of E_r = 22 differ. A sweep of every E_r from 32 to 300 through ``test-cb-front`` also left the mutant alive, so no legal test can kill it.
 
