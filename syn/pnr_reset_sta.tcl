@@ -46,7 +46,12 @@ foreach line [split $annotation "\n"] {
     continue
   }
   set net [get_nets -quiet -of_objects [get_pins -quiet $name]]
-  if {$net ne "" && [llength [get_pins -of_objects $net]] == 1 && [get_ports -quiet -of_objects $net] eq ""} {
+
+  # Count a driver pin that the netlist leaves out (the unused CON of a full adder) as one
+  # without load. Its net is the null object, which no other lookup takes.
+  if {$net eq "NULL"} {
+    incr loadless
+  } elseif {$net ne "" && [llength [get_pins -of_objects $net]] == 1 && [get_ports -quiet -of_objects $net] eq ""} {
     incr loadless
   } else {
     lappend findings "no parasitics on the driver $name"
