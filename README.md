@@ -90,7 +90,7 @@ Figures are from the make targets named, at seed 1. The DCI and PBCH figures bel
 | false alarms of the bit-exact model against the floating-point decoder, same eight RNTIs | at most 1.5 times | 0 (ib4) and 5 (ib3) against 5 over 1,200,000 noise-only candidates (200,000 per code), ratios 0 (95% range 0 to 1.09) and 1.00 (0.23 to 4.35) | `make sweep-falsealarm` (repeated on commit f45b693) |
 | RTL against the bit-exact model on the 12 accuracy points | every result equal on 2,000 frames a point | 24,000 frames, 0 mismatches, on the committed images | `make core-agree` |
 | agreement of the floating-point model with py3gpp's decoder (L = 1, min-sum) | 500 of 500 frames | 500 of 500 | `make model-agree` |
-| RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level runs, from random contents, version 1.2 (commit 461ab77, in its `.ci/run`) | 90% | 99.4% of lines and 98.6% of branches over both builds, every unit at 98.5% of lines and 96.9% of branches or more (99.4% and 98.5% from the top-level runs alone); 51 of 51 cover points hit. The same figures on commit fb0c786. Version 1.1 (commit 4d9dd93): 98.9% and 98.3%, 38 of 38 | `make coverage` |
+| RTL line and branch coverage, both builds, top-level sets (the UCI sets among them) and the core-level runs, from random contents, version 1.2 (commit 461ab77, in its `.ci/run`) | 90% | 99.4% of lines and 98.6% of branches over both builds, every unit at 98.5% of lines and 96.9% of branches or more (99.4% and 98.5% from the top-level runs alone); 51 of 51 cover points hit. The same figures on commits fb0c786 and 29476f9. Version 1.1 (commit 4d9dd93): 98.9% and 98.3%, 38 of 38 | `make coverage` |
 | mutants, version 1.2 (N = 1,024) | every one killed, proved equivalent or waived (at most two) | 93 rows: 82 killed, 8 proved equivalent, 2 waived and 1 survivor listed below (m86). The three `cb_top` rows (m99 to m101) run outside CI. m95 and m96 were run with `scripts/mutants.py run --units cb_tbl` on commit f95cc14, m97 with `--ids m97` on commit 4946788, and m98 with `--ids m98` on commit 54d5ef5. The whole `make mutants-prove`, which runs the four miters with their controls and the eqy proofs of m09, m25, m62 and m63, passed in 32 minutes 15 seconds on commit cea3b69 (`make -j2`), and m62 was proved again on the final deinterleaver walk. m51 and m59 left the table with `fe_invalid_q`. Version 1.1 (commit 4c018c6): 68 rows, 58 killed, 8 proved equivalent and 2 waived. | `make mutants`, `make mutants-prove`, `scripts/mutants.py prove ID` |
 | small build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | no negative slack, and at least 100 ps in the plain report | +242.1 ps in the plain report, 40 ps on the synthesis tool's layout estimate, 968,866 cells, 140,102 registers (commit 62bb3fd: +174.7 ps, 968,487 cells; version 1.1: +243 ps, 712,530 cells; release 1.0: +185 ps, 548,510 cells) | `make synth TOP=cb_top SYNTH_BUILD=small` |
 | large build after synthesis, slow corner, 2,604 ps, version 1.2 (commit d1a847c) | as above | +155.4 ps in the plain report, 10 ps on the layout estimate, 3,610,154 cells, 508,369 registers (commit 4946788: +162.1 ps, 3,608,879 cells; version 1.1: +110 ps, 2,687,201 cells; release 1.0: +173 ps, 2,054,149 cells) | `make synth TOP=cb_top SYNTH_BUILD=large` |
@@ -141,7 +141,8 @@ The test command is `.ci/run`. It installs the Python packages at pinned version
 
 | commit | RTL and tests | machine | `.ci/run` time |
 | --- | --- | --- | --- |
-| 952ac10 | present, on a clean clone with an empty home folder | shared with a layout of the core slice, the netlist simulation of the large build and other runs | 3,907 s, with 99.4% of lines, 98.6% of branches and 51 of 51 cover points |
+| 29476f9 | present, on a clean clone with an empty home folder | shared with an OpenSTA timing of the core slice layout, a loss-split sweep and mutant runs | 2,812 s, with 99.4% of lines, 98.6% of branches and 51 of 51 cover points |
+| 952ac10 | the present RTL, before `idle_flight`, the layout check test and the mutant scheduling, on a clean clone with an empty home folder | shared with a layout of the core slice, the netlist simulation of the large build and other runs | 3,907 s, with 99.4% of lines, 98.6% of branches and 51 of 51 cover points |
 | 6349d23 | version 1.2 after its closure | otherwise idle | 1,132 s |
 | 461ab77 | those of 6349d23 | shared with a synthesis of the large build and a netlist simulation | 1,464 s |
 | e0abe6b | version 1.2 as landed | otherwise idle | 1,212 s |
