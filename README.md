@@ -162,7 +162,7 @@ py3gpp 0.6.0 fixes N at 512, rate-matches by repetition only, builds the frozen 
 | The false-alarm target is not shown for the 3-bit sets: the ratio is 1.00, but with 5 alarms over 1,200,000 candidates its 95% range reaches 4.35. The harness flags ib3 at AL 4, A = 12 (3 alarms against 1). | statistics |
 | Below a code's 1% point, at LLRs 1 dB smaller, the stop bits end many frames that would decode (at AL 8, A = 140, -3.5 dB, ib4 fails 97.6% of frames with termination on and 20.0% with it off). The calibration holds the allowance only at and above the 1% point, as specified, so a demapper with a larger scale error loses DCIs there. | calibration range |
 | The calibration used 300 frames a point, not 800, and its byte-for-byte repeat was run on the earlier threshold rule only (the boundaries and stop bits it gave are unchanged since). | calibration run time |
-| `cb_core_slice` meets setup at WC by only 36.7 ps, on the path from the input `pair_i` through 31 hold buffers to `u_core.fe_uci_n_log2_q[0]`, at 40 % utilization, in one run with the flow's default placement seed. A unit run launches its inputs on the ideal clock, so every input path gets hold buffers for the slice's whole clock insertion delay (about 350 ps at BC), and its setup slack moves with the routed clock tree. The estimate after global routing gave the path 150.3 ps, and the routed tree reached its register 117 ps earlier than estimated. At 50 % utilization (commit 36ed4e7) the same path missed by 93.9 ps, and hold missed by 0.6 ps. About 187,000 hold buffers are placed, some 86 % of them one or two in front of register inputs, because the 50 ps clock uncertainty applies to hold as well. Input delays on a virtual clock with the insertion delay of the top level would remove the cause, but they change the constraints of every unit and rest on a clock tree of `cb_top`, which has no layout. | input delays on the ideal clock, no layout of `cb_top` |
+| `cb_core_slice` meets setup at WC by only 36.7 ps, on the path from the input `pair_i` through 31 hold buffers to `u_core.fe_uci_n_log2_q[0]`, at 40 % utilization, in one run with the flow's default placement seed. A unit run launches its inputs on the ideal clock, so every input path gets hold buffers for the slice's whole clock insertion delay (about 350 ps at BC), and its setup slack moves with the routed clock tree. The estimate after global routing gave the path 150.3 ps, and the routed tree reached its register 117 ps earlier than estimated. OpenSTA on the same routed netlist gives 55.1 ps (`make pnr-reset-sta PNR_UNIT=cb_core_slice`). At 50 % utilization (commit 36ed4e7) the same path missed by 93.9 ps, and hold missed by 0.6 ps. About 187,000 hold buffers are placed, some 86 % of them one or two in front of register inputs, because the 50 ps clock uncertainty applies to hold as well. Input delays on a virtual clock with the insertion delay of the top level would remove the cause, but they change the constraints of every unit and rest on a clock tree of `cb_top`, which has no layout. | input delays on the ideal clock, no layout of `cb_top` |
 | `cb_top` has no layout, and no DRC or LVS has been run with the PDK's rule decks. | layout run time, no ASAP7 sign-off deck in the flow |
 | The equivalence checker gave no answer within 1,800 s for the scheduler before and after its split into sub-modules (`make eq-rtl`). A SymbiYosys miter of the two versions passed k-induction at depth 3 at both builds' parameters. The timing changes to `cb_pe`, the path sequencer, `cb_plan_tree` and `cb_path_post` were checked by the tests and assertions only, not by `eq-rtl`. | proof run time, new ports |
 | The sorter proof at list size 8 did not finish within 20 minutes, so size 8 is only simulated with the same properties. The reorder-buffer proof runs at 2 cores and 4 entries, and the scheduler's own expiry and skip logic, and the cores' single release of an ended pair, are checked by simulation only. | proof run time |
